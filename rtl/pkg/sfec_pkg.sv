@@ -253,6 +253,7 @@ package sfec_pkg;
     logic                       first;
     logic                       last;
     logic                       skip;            // no memory access for this block
+    logic                       abort;           // the job has seen an error response
     logic                       base_graph;
     logic [ZWidth-1:0]          z;
     logic [ZSetWidth-1:0]       z_set;

@@ -1,0 +1,2 @@
+-f rtl/sfec.f
+-f rtl/common/common_sim.f
