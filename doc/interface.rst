@@ -235,7 +235,9 @@ written to completion slot i mod S of the completion ring. Software advances
 ``DESC_PROD`` and ``CPL_CONS``; hardware advances ``DESC_CONS`` and ``CPL_PROD``.
 Software must keep ``DESC_PROD`` − ``CPL_CONS`` (modulo 2^16) at or below S.
 
-A ring is busy while ``DESC_CONS`` differs from ``CPL_PROD``. The interrupt
+A ring is busy while it holds fetched descriptors whose completions have been
+neither written nor discarded. Outside a halt this is ``DESC_CONS`` ≠ ``CPL_PROD``.
+The interrupt
 condition of a ring is (``CPL_PROD`` ≠ ``CPL_CONS``) or its error bit, and
 ``irq[r]`` is that condition and ``IRQ_ENABLE[r]``.
 

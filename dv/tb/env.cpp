@@ -1,0 +1,504 @@
+#include <algorithm>
+#include <cstring>
+#include <fstream>
+#include <sstream>
+
+#include "env.h"
+#include "sfec_regs.h"
+
+static constexpr uint64_t kDescRingBase = 0x78'0000'0000ull;
+static constexpr uint64_t kCplRingBase = 0x79'0000'0000ull;
+static constexpr uint64_t kTrapSize = 0x10'0000ull;
+
+uint64_t Job::key(const std::string& name, uint64_t fallback) const {
+  auto it = keys.find(name);
+  return it == keys.end() ? fallback : std::stoull(it->second, nullptr, 0);
+}
+
+static std::array<uint8_t, 64> desc_bytes(const std::array<uint32_t, 16>& words) {
+  std::array<uint8_t, 64> raw;
+  for (int w = 0; w < 16; w++)
+    for (int b = 0; b < 4; b++) raw[4 * w + b] = uint8_t(words[w] >> (8 * b));
+  return raw;
+}
+
+static uint64_t ceil_div(uint64_t x, uint64_t y) { return (x + y - 1) / y; }
+
+// SET-UP
+Env::Env(int argc, char** argv, const std::string& test, uint64_t seed)
+    : sim(argc, argv, seed), regs(sim), axi(sim, memory), monitor(sim) {
+  sim.test_name = test;
+  sim.add(&regs);
+  sim.add(&axi);
+  sim.add(&monitor);
+  for (int r = 0; r < 4; r++) rings[r].reset(new RingDriver(sim, regs, memory, r));
+
+  axi.on_error = [this](const ErrorRule& rule, bool write, int id, uint64_t address, int beats) {
+    if (!write && id == 0) {
+      for (int r = 0; r < 4; r++) {
+        if (!rings[r]->desc_ring().overlaps(address, address + 64ull * beats)) continue;
+        for (Job* job : in_flight_[r]) {
+          uint64_t slot = rings[r]->desc_slot(job->index);
+          if (slot >= address && slot < address + 64ull * beats) job->fetch_error = true;
+        }
+      }
+      return;
+    }
+    if (write && id == 0) return;
+    int owner = owner_of_error(rule, write, id, address, beats);
+    Job& job = *jobs[owner];
+    if (!write && id == 1) job.errors.llr_read = true;
+    if (!write && id == 2) job.errors.harq_read = true;
+    if (write && id == 1) job.errors.harq_write = true;
+    if (write && id == 2) job.errors.payload_write = true;
+    sim.note("%s error injected on ID %d at 0x%010llx (%d beats), charged to job %s", write ? "write" : "read", id,
+             (unsigned long long)address, beats, job.name.c_str());
+  };
+  axi.on_write_issue = [this](int id, uint64_t address, int) {
+    if (id == 0) completion_write(id, address, 0, true);
+  };
+  axi.on_write_done = [this](int id, uint64_t address, int, uint8_t resp) {
+    if (id == 0) completion_write(id, address, resp, false);
+  };
+}
+
+void Env::boot(int reset_cycles) {
+  sim.apply_reset(reset_cycles);
+  sim.run(2);
+  if (regs.read(SFEC_ID) != SFEC_ID_VALUE) sim.fail("ID register does not read 0x%08x", SFEC_ID_VALUE);
+}
+
+void Env::setup_rings(int size_log2) {
+  for (int r = 0; r < 4; r++) {
+    rings[r]->setup(kDescRingBase + 0x10000ull * r, kCplRingBase + 0x10000ull * r + 0x40 * r, size_log2, 1 + r);
+    axi.read_windows.push_back({rings[r]->desc_ring(), 0, -1});
+  }
+  regs.write(SFEC_IRQ_ENABLE, use_irq ? 0xF : 0);
+  cpl_issued_.fill(0);
+  halted.fill(false);
+}
+
+void Env::set_memory_fast() {
+  axi.config = MemoryConfig{4, 20, 2, 10, 1.0, 1.0, 1.0, 1.0, 1.0, true, true};
+  regs.gap_probability = 0.1;
+  regs.ready_probability = 0.9;
+}
+
+void Env::set_memory_throughput() {
+  axi.config = MemoryConfig{200, 200, 10, 30, 1.0, 1.0, 1.0, 1.0, 1.0, true, true};
+}
+
+void Env::set_memory_hostile() {
+  axi.config = MemoryConfig{20, 260, 5, 200, 0.35, 0.35, 0.4, 0.5, 0.4, true, true};
+  regs.gap_probability = 0.5;
+  regs.ready_probability = 0.4;
+}
+
+// CASES
+void Env::load_case(const std::string& dir) {
+  case_dir = dir;
+  if (!memory.load_image(dir + "/mem.bin")) sim.fail("cannot read %s/mem.bin", dir.c_str());
+  shadow.load_image(dir + "/mem.bin");
+  std::ifstream manifest(dir + "/manifest.txt");
+  if (!manifest) sim.fail("cannot read %s/manifest.txt", dir.c_str());
+  std::string line;
+  bool sync = false;
+  while (std::getline(manifest, line)) {
+    std::istringstream words(line);
+    std::string kind;
+    words >> kind;
+    if (kind == "sync") {
+      sync = true;
+      continue;
+    }
+    if (kind != "job") continue;
+    auto job = std::make_unique<Job>();
+    job->id = int(jobs.size());
+    std::string word;
+    while (words >> word) {
+      auto eq = word.find('=');
+      job->keys[word.substr(0, eq)] = word.substr(eq + 1);
+    }
+    job->name = job->keys["name"];
+    job->trap = job->key("trap");
+    job->expect_ok = job->key("expect_ok");
+    job->sync_before = sync;
+    sync = false;
+    sfec::DecodeDescriptor d;
+    d.cookie = uint16_t(0x4000 + job->id * 7);
+    d.tbs = uint32_t(job->key("tbs"));
+    d.base_graph = job->key("bg") == 2 ? 1 : 0;
+    d.qm = unsigned(job->key("qm"));
+    d.layers = unsigned(job->key("layers"));
+    d.rv = unsigned(job->key("rv"));
+    d.max_iter = unsigned(job->key("iter"));
+    d.early_term = job->key("et");
+    d.harq_combine = job->key("combine");
+    d.harq_writeback = job->key("writeback");
+    d.lbrm_enable = job->key("lbrm");
+    d.coded_bits = uint32_t(job->key("g"));
+    d.tbs_lbrm = uint32_t(job->key("tbs_lbrm"));
+    d.harq_span = uint16_t(job->key("span"));
+    d.llr_addr = job->key("llr_addr");
+    d.out_addr = job->key("out_addr");
+    d.harq_addr = job->key("harq_addr");
+    auto raw = d.pack();
+    for (int w = 0; w < 16; w++) std::memcpy(&job->desc[w], &raw[4 * w], 4);
+    jobs.push_back(std::move(job));
+  }
+}
+
+Job& Env::add_unsupported(int ring, uint16_t cookie) {
+  auto job = std::make_unique<Job>();
+  job->id = int(jobs.size());
+  job->name = "ring" + std::to_string(ring) + "_" + std::to_string(job->id);
+  job->ring = ring;
+  for (auto& w : job->desc) w = uint32_t(sim.rng());
+  job->desc[0] = (job->desc[0] & 0xFFFF0000u) | cookie;
+  jobs.push_back(std::move(job));
+  return *jobs.back();
+}
+
+Job& Env::job(const std::string& name) {
+  for (auto& job : jobs)
+    if (job->name == name) return *job;
+  sim.fail("no job named %s in the case", name.c_str());
+}
+
+// OWNERSHIP WINDOWS
+void Env::grant(Job& job) {
+  RingDriver& ring = *rings[job.ring];
+  axi.windows.push_back({ring.cpl_ring().lo == 0 ? Range{} : Range{ring.cpl_slot(job.index), ring.cpl_slot(job.index) + 64}, 0,
+                         job.id});
+  if (job.trap) {
+    for (const char* key : {"llr_addr", "out_addr", "harq_addr"}) {
+      uint64_t base = job.key(key) & ~uint64_t(kTrapSize - 1);
+      axi.traps.push_back({{base, base + kTrapSize}, -1, true, true, "the buffers of invalid job " + job.name});
+    }
+  }
+  if (job.ring != 0) return;
+  auto raw = desc_bytes(job.desc);
+  job.plan = sfec::plan_decode(raw.data());
+  if (!job.plan.valid) {
+    if (!job.trap && job.expect_status < 0) job.expect_status = SFEC_STATUS_INVALID_PARAM;
+    return;
+  }
+  const auto& d = job.plan.desc;
+  const auto& p = job.plan;
+  uint64_t stride = 64ull * p.stride_beats;
+  if (d.harq_combine || d.harq_writeback) {
+    job.harq_region = {d.harq_addr, d.harq_addr + stride * p.c};
+    monitor.harq_regions[job.id] = job.harq_region;
+  }
+  axi.read_windows.push_back({{d.llr_addr, d.llr_addr + d.coded_bits}, 1, job.id});
+  if (d.harq_combine && job.expect_status != SFEC_STATUS_HARQ_DEP)
+    for (uint32_t r = 0; r < p.c; r++)
+      axi.read_windows.push_back(
+          {{d.harq_addr + stride * r, d.harq_addr + stride * r + 64 * ceil_div(d.harq_span * 6ull, 512)}, 2, job.id});
+  if (job.expect_status == SFEC_STATUS_HARQ_DEP) return;
+  job.write_ranges.push_back({d.out_addr, d.out_addr + d.tbs / 8});
+  axi.windows.push_back({job.write_ranges.back(), 2, job.id});
+  if (d.harq_writeback)
+    for (uint32_t r = 0; r < p.c; r++) {
+      Range range{d.harq_addr + stride * r, d.harq_addr + stride * r + 64 * ceil_div(p.new_span * 6ull, 512)};
+      job.write_ranges.push_back(range);
+      axi.windows.push_back({range, 1, job.id});
+    }
+}
+
+void Env::revoke(Job& job) {
+  auto owned = [&](const WriteWindow& w) { return w.owner == job.id; };
+  axi.windows.erase(std::remove_if(axi.windows.begin(), axi.windows.end(), owned), axi.windows.end());
+  axi.read_windows.erase(std::remove_if(axi.read_windows.begin(), axi.read_windows.end(), owned),
+                         axi.read_windows.end());
+  monitor.harq_regions.erase(job.id);
+}
+
+int Env::owner_of_error(const ErrorRule& rule, bool write, int id, uint64_t address, int beats) {
+  if (rule.owner >= 0) return rule.owner;
+  Range burst{address, address + 64ull * beats};
+  std::vector<int> owners;
+  for (Job* job : in_flight_[0]) {
+    if (!job->plan.valid) continue;
+    const auto& d = job->plan.desc;
+    bool hit = false;
+    if (!write && id == 1) hit = Range{d.llr_addr, d.llr_addr + d.coded_bits}.overlaps(burst.lo, burst.hi);
+    if (!write && id == 2) hit = job->harq_region.overlaps(burst.lo, burst.hi) && d.harq_combine;
+    if (write)
+      for (auto& range : job->write_ranges) hit = hit || range.overlaps(burst.lo, burst.hi);
+    if (hit) owners.push_back(job->id);
+  }
+  if (owners.size() != 1)
+    sim.fail("injected error at 0x%010llx matches %zu in-flight jobs; the test must name its owner",
+             (unsigned long long)address, owners.size());
+  return owners[0];
+}
+
+// COMPLETION RECORD WRITES
+void Env::completion_write(int, uint64_t address, uint8_t resp, bool issue) {
+  for (int r = 0; r < 4; r++) {
+    RingDriver& ring = *rings[r];
+    if (!ring.cpl_ring().overlaps(address, address + 64)) continue;
+    if (issue) {
+      if (halted[r]) sim.fail("ring %d wrote a completion record after a failed completion write", r);
+      uint16_t index = cpl_issued_[r];
+      if (address != ring.cpl_slot(index))
+        sim.fail("ring %d completion record written to slot 0x%010llx, expected index %u at 0x%010llx", r,
+                 (unsigned long long)address, index, (unsigned long long)ring.cpl_slot(index));
+      if (uint16_t(index - ring.completed()) >= uint16_t(ring.rung() - ring.completed()))
+        sim.fail("ring %d completion record for index %u, which was never posted", r, index);
+      cpl_issued_[r]++;
+    } else if (resp == 0) {
+      ring.cpl_writes++;
+    } else {
+      halted[r] = true;
+      sim.note("completion write of ring %d at 0x%010llx failed; the ring must halt", r, (unsigned long long)address);
+    }
+    return;
+  }
+  sim.fail("ID 0 write at 0x%010llx is in no completion ring", (unsigned long long)address);
+}
+
+// POSTING AND SERVICE
+void Env::post(Job& job) {
+  RingDriver& ring = *rings[job.ring];
+  job.index = ring.post(job.desc);
+  job.posted = true;
+  job.post_cycle = sim.cycle;
+  grant(job);
+  in_flight_[job.ring].push_back(&job);
+}
+
+void Env::service_all() {
+  uint32_t mask = 0;
+  for (int r = 0; r < 4; r++)
+    if (!in_flight_[r].empty() && !halted[r]) mask |= 1u << r;
+  if (!mask) return;
+  if (use_irq) {
+    uint64_t limit = sim.cycle + 3000;
+    while (!(sim.top->irq & mask) && sim.cycle < limit) sim.step();
+  } else {
+    sim.run(sim.uniform(20, 400));
+  }
+  for (int r = 0; r < 4; r++) {
+    if (!(mask >> r & 1)) continue;
+    RingDriver& ring = *rings[r];
+    if (use_irq && sim.chance(0.2)) {
+      uint16_t produced = uint16_t(ring.reg(SFEC_RING_CPL_PROD));
+      if (produced != ring.consumed()) {
+        uint32_t status = regs.read(SFEC_IRQ_STATUS);
+        if (!(status >> r & 1) || !(sim.top->irq >> r & 1))
+          sim.fail("ring %d has unconsumed completions but IRQ_STATUS is 0x%x and irq is 0x%x", r, status,
+                   (unsigned)sim.top->irq);
+      }
+    }
+    for (auto& completion : ring.service()) complete(r, completion);
+  }
+}
+
+void Env::run_jobs(std::vector<Job*> list, uint64_t timeout) {
+  uint64_t limit = sim.cycle + timeout;
+  size_t next = 0;
+  auto all_done = [&] {
+    for (Job* job : list)
+      if (!job->done) return false;
+    return true;
+  };
+  while (!all_done()) {
+    if (sim.cycle > limit) sim.fail("jobs did not complete within %llu cycles", (unsigned long long)timeout);
+    uint32_t since_doorbell = 0;
+    while (next < list.size()) {
+      Job& job = *list[next];
+      if (job.sync_before && std::any_of(list.begin(), list.begin() + next, [](Job* j) { return !j->done; })) break;
+      if (!rings[job.ring]->room()) break;
+      post(job);
+      next++;
+      if (++since_doorbell >= doorbell_batch || sim.chance(0.3)) {
+        rings[job.ring]->doorbell();
+        since_doorbell = 0;
+      }
+    }
+    for (auto& ring : rings) ring->doorbell();
+    service_all();
+  }
+}
+
+void Env::run(uint64_t timeout) {
+  std::vector<Job*> list;
+  for (auto& job : jobs)
+    if (!job->posted) list.push_back(job.get());
+  run_jobs(list, timeout);
+}
+
+void Env::wait_done(Job& job, uint64_t timeout) {
+  uint64_t limit = sim.cycle + timeout;
+  while (!job.done) {
+    if (sim.cycle > limit) sim.fail("job %s did not complete within %llu cycles", job.name.c_str(), (unsigned long long)timeout);
+    for (auto& ring : rings) ring->doorbell();
+    service_all();
+  }
+}
+
+// COMPLETION CHECKS
+void Env::complete(int r, const Completion& completion) {
+  if (in_flight_[r].empty()) sim.fail("ring %d completed index %u with nothing in flight", r, completion.index);
+  Job& job = *in_flight_[r].front();
+  in_flight_[r].pop_front();
+  if (job.index != completion.index) sim.fail("ring %d completion order broken", r);
+  job.record = completion.words;
+  job.done = true;
+  job.done_cycle = sim.cycle;
+  uint32_t got_index = completion.words[1];
+  if (got_index != job.index)
+    sim.fail("job %s (ring %d index %u): completion desc_index word is 0x%08x", job.name.c_str(), r, job.index, got_index);
+
+  std::array<uint8_t, 64> expected{};
+  if (job.fetch_error) {
+    expected = sfec::completion_record(0, sfec::Status::FetchError, job.index, nullptr);
+  } else if (r != 0) {
+    expected = sfec::completion_record(uint16_t(job.desc[0]), sfec::Status::Unsupported, job.index, nullptr);
+  } else {
+    check_decode(job, completion);
+    revoke(job);
+    if (on_complete) on_complete(job);
+    return;
+  }
+  for (int w = 0; w < 16; w++) {
+    uint32_t want;
+    std::memcpy(&want, &expected[4 * w], 4);
+    if (completion.words[w] != want)
+      sim.fail("job %s (ring %d index %u): completion word %d is 0x%08x, expected 0x%08x", job.name.c_str(), r, job.index,
+               w, completion.words[w], want);
+  }
+  if (job.expect_status >= 0 && int(completion.words[0] >> 16 & 0xFF) != job.expect_status)
+    sim.fail("job %s: status %u, the test expects %d", job.name.c_str(), completion.words[0] >> 16 & 0xFF,
+             job.expect_status);
+  if (job.ring == 0 && !job.plan.valid) job.plan = sfec::plan_decode(desc_bytes(job.desc).data());
+  revoke(job);
+  if (on_complete) on_complete(job);
+}
+
+void Env::check_decode(Job& job, const Completion& completion) {
+  auto raw = desc_bytes(job.desc);
+  sfec::MemReader reader = [this](uint64_t address, uint8_t* data, size_t count) {
+    shadow.read_block(address, count, data);
+  };
+  sfec::JobResult result = sfec::run_decode_job(raw.data(), job.index, reader, harq, job.errors);
+  int status = int(result.status);
+  const char* name = job.name.c_str();
+  uint32_t got_status = completion.words[0] >> 16 & 0xFF;
+
+  for (int w = 0; w < 16; w++) {
+    uint32_t want;
+    std::memcpy(&want, &result.record[4 * w], 4);
+    bool defined = w < 2 || w >= 10 || result.result_defined;
+    if (defined && completion.words[w] != want)
+      sim.fail("job %s (index %u): completion word %d is 0x%08x, the model gives 0x%08x (model status %d, design %u)",
+               name, job.index, w, completion.words[w], want, status, got_status);
+  }
+  if (job.expect_status >= 0 && status != job.expect_status)
+    sim.fail("job %s: the model gives status %d where the test expects %d", name, status, job.expect_status);
+  if (job.expect_ok && status != SFEC_STATUS_OK)
+    sim.fail("job %s: the case needs a decode that passes, the model gives status %d", name, status);
+  if (job.trap && status != SFEC_STATUS_INVALID_PARAM) sim.fail("job %s: invalid descriptor completed with status %d", name, status);
+
+  // Figures the case generator computed from the specification
+  if (result.result_defined && status != SFEC_STATUS_INVALID_PARAM && job.keys.count("new_span")) {
+    uint32_t span = completion.words[4] & 0x7FFF;
+    uint32_t blocks = completion.words[2] >> 8 & 0xFF;
+    if (span != job.key("new_span")) sim.fail("job %s: harq_span %u, the case generator computes %llu", name, span, (unsigned long long)job.key("new_span"));
+    if (blocks != job.key("c")) sim.fail("job %s: num_cb %u, the case generator computes %llu", name, blocks, (unsigned long long)job.key("c"));
+  }
+
+  // Memory written by the job
+  bool exact = status == SFEC_STATUS_OK || status == SFEC_STATUS_CRC_FAIL;
+  if (status == SFEC_STATUS_HARQ_DEP && !result.writes.empty()) sim.fail("job %s: the model writes for a HARQ_DEP job", name);
+  for (auto& write : result.writes) {
+    Range range{write.addr, write.addr + write.data.size()};
+    bool harq_kind = write.kind == sfec::MemWrite::Kind::Harq;
+    if (exact || (harq_kind && job.harq_intact)) {
+      shadow.write_block(write.addr, write.data.size(), write.data.data());
+      compare(job, range, harq_kind ? "HARQ buffer" : "payload");
+    }
+  }
+  if (!exact)
+    for (auto& range : job.write_ranges) {
+      bool harq_range = !(range.lo == job.plan.desc.out_addr);
+      if (harq_range && job.harq_intact) continue;
+      shadow.copy_from(memory, range.lo, range.hi - range.lo);
+    }
+
+  // Payload against the transport block py3gpp encoded
+  if (status == SFEC_STATUS_OK && job.keys.count("tb_file")) {
+    std::ifstream in(case_dir + "/" + job.keys["tb_file"], std::ios::binary);
+    std::vector<uint8_t> bits((std::istreambuf_iterator<char>(in)), std::istreambuf_iterator<char>());
+    auto got = memory.bytes(job.plan.desc.out_addr, bits.size());
+    bool deferred = false;
+    for (auto& [owner, range] : deferred_)
+      if (owner == job.id) deferred = true;
+    if (!deferred && got != bits) sim.fail("job %s: status OK but the payload differs from the transmitted block", name);
+    payload_matches++;
+  }
+}
+
+void Env::compare(const Job& job, const Range& range, const char* what) {
+  for (auto& [ring, list] : in_flight_)
+    for (Job* later : list)
+      for (auto& other : later->write_ranges)
+        if (other.overlaps(range.lo, range.hi)) {
+          deferred_.emplace_back(job.id, range);
+          deferred_bytes += range.hi - range.lo;
+          return;
+        }
+  for (uint64_t a = range.lo; a < range.hi; a++) {
+    uint8_t want = shadow.read(a), got = memory.read(a);
+    if (want != got)
+      sim.fail("job %s: %s byte at 0x%010llx (offset %llu) is 0x%02x, the model gives 0x%02x", job.name.c_str(), what,
+               (unsigned long long)a, (unsigned long long)(a - range.lo), got, want);
+  }
+  compared_bytes += range.hi - range.lo;
+}
+
+// END OF TEST
+void Env::drain(uint64_t timeout) {
+  sim.wait_until([this] { return axi.outstanding() == 0; }, timeout, "memory transactions to drain");
+}
+
+void Env::abandon_in_flight() {
+  for (auto& [ring, list] : in_flight_) {
+    for (Job* job : list) revoke(*job);
+    list.clear();
+  }
+  for (auto& job : jobs) job->errors = {};
+  cpl_issued_.fill(0);
+  halted.fill(false);
+}
+
+void Env::finish() {
+  for (auto& job : jobs)
+    if (job->posted && !job->done) sim.fail("job %s never completed", job->name.c_str());
+  drain(20000);
+  sim.run(50);
+  if (axi.outstanding()) sim.fail("memory transactions issued after every job completed");
+  for (int r = 0; r < 4; r++) {
+    RingDriver& ring = *rings[r];
+    if (halted[r]) continue;
+    uint32_t cons = ring.reg(SFEC_RING_DESC_CONS), prod = ring.reg(SFEC_RING_CPL_PROD);
+    if (cons != ring.rung() || prod != ring.rung())
+      sim.fail("ring %d ends with DESC_CONS %u and CPL_PROD %u after %u descriptors", r, cons, prod, ring.rung());
+    if (ring.reg(SFEC_RING_STATUS) & SFEC_RING_STATUS_BUSY) sim.fail("ring %d still busy at the end", r);
+  }
+  for (auto& [owner, range] : deferred_)
+    for (uint64_t a = range.lo; a < range.hi; a++)
+      if (shadow.read(a) != memory.read(a))
+        sim.fail("job %s: byte at 0x%010llx is 0x%02x at the end, the model gives 0x%02x", jobs[owner]->name.c_str(),
+                 (unsigned long long)a, memory.read(a), shadow.read(a));
+  size_t done = 0;
+  for (auto& job : jobs) done += job->done;
+  sim.note("%zu jobs, %llu cycles, %llu bytes compared at completion, %llu at the end, %llu payloads equal to the "
+           "transmitted block, %llu HARQ reads checked (%llu with HARQ writes outstanding)",
+           done, (unsigned long long)sim.cycle, (unsigned long long)compared_bytes, (unsigned long long)deferred_bytes,
+           (unsigned long long)payload_matches, (unsigned long long)monitor.harq_reads_checked,
+           (unsigned long long)monitor.harq_reads_while_writing);
+  printf("PASS %s\n", sim.test_name.c_str());
+}

@@ -1,0 +1,96 @@
+#pragma once
+
+#include <set>
+
+#include "sfec_model.h"
+#include "tb.h"
+
+// JOBS
+struct Job {
+  int id = 0;
+  std::string name;
+  int ring = 0;
+  std::array<uint32_t, 16> desc{};
+  std::map<std::string, std::string> keys;  // manifest fields
+  bool trap = false;
+  bool sync_before = false;
+
+  int expect_status = -1;     // status the test requires, -1 to take the model's alone
+  bool harq_intact = false;   // HARQ writes all acknowledged before the job's error
+  bool expect_ok = false;
+
+  bool posted = false;
+  bool done = false;
+  uint16_t index = 0;
+  uint64_t post_cycle = 0;
+  uint64_t done_cycle = 0;
+  sfec::JobErrors errors;
+  bool fetch_error = false;
+  sfec::JobPlan plan;
+  std::vector<Range> write_ranges;
+  Range harq_region;
+  std::array<uint32_t, 16> record{};
+
+  uint64_t key(const std::string& name, uint64_t fallback = 0) const;
+};
+
+class Env {
+ public:
+  Env(int argc, char** argv, const std::string& test, uint64_t seed);
+
+  // Set-up
+  void boot(int reset_cycles = 20);
+  void setup_rings(int size_log2 = 4);
+  void load_case(const std::string& dir);
+  Job& add_unsupported(int ring, uint16_t cookie);
+  Job& job(const std::string& name);
+  void set_memory_fast();
+  void set_memory_throughput();
+  void set_memory_hostile();
+
+  // Traffic
+  void post(Job& job);
+  void run(uint64_t timeout);
+  void run_jobs(std::vector<Job*> list, uint64_t timeout);
+  void service_all();
+  void wait_done(Job& job, uint64_t timeout);
+  void drain(uint64_t timeout);
+  void finish();
+
+  // Resets under traffic
+  void abandon_in_flight();
+
+  Sim sim;
+  Memory memory;  // what the design sees
+  Memory shadow;  // what the model computes, in ring order
+  AxiLite regs;
+  AxiMemory axi;
+  AxiMonitor monitor;
+  std::array<std::unique_ptr<RingDriver>, 4> rings;
+  sfec::HarqState harq;
+  std::vector<std::unique_ptr<Job>> jobs;
+  std::string case_dir;
+  bool use_irq = true;
+  uint32_t doorbell_batch = 3;
+  uint64_t compared_bytes = 0;
+  uint64_t deferred_bytes = 0;
+  uint64_t payload_matches = 0;
+  std::function<void(Job&)> on_complete;
+  std::array<bool, 4> halted{};
+
+ private:
+  void grant(Job& job);
+  void revoke(Job& job);
+  void complete(int ring, const Completion& completion);
+  void check_decode(Job& job, const Completion& completion);
+  void compare(const Job& job, const Range& range, const char* what);
+  int owner_of_error(const ErrorRule& rule, bool write, int id, uint64_t address, int beats);
+  void completion_write(int id, uint64_t address, uint8_t resp, bool issue);
+
+  std::map<int, std::deque<Job*>> in_flight_;
+  std::array<uint16_t, 4> cpl_issued_{};
+  std::vector<std::pair<int, Range>> deferred_;
+};
+
+int run_test(Env& env, const std::string& name);
+extern const std::vector<std::string> kTestNames;

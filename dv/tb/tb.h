@@ -1,0 +1,317 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "Vsfec_top.h"
+#include "verilated.h"
+
+// SIMULATION CORE
+class Agent {
+ public:
+  virtual ~Agent() = default;
+  virtual void drive() = 0;
+  virtual void sample() = 0;
+  virtual void reset() {}
+};
+
+class Sim {
+ public:
+  Sim(int argc, char** argv, uint64_t seed);
+  ~Sim();
+
+  void step();
+  void run(uint64_t cycles);
+  void wait_until(const std::function<bool()>& done, uint64_t timeout, const char* what);
+  void apply_reset(int cycles);
+  void add(Agent* agent) { agents_.push_back(agent); }
+
+  [[noreturn]] void fail(const char* format, ...);
+  void note(const char* format, ...);
+
+  bool chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng) < p; }
+  uint64_t uniform(uint64_t lo, uint64_t hi) {
+    return std::uniform_int_distribution<uint64_t>(lo, hi)(rng);
+  }
+
+  std::unique_ptr<VerilatedContext> context;
+  std::unique_ptr<Vsfec_top> top;
+  std::mt19937_64 rng;
+  uint64_t cycle = 0;
+  uint64_t watchdog = 2'000'000;
+  bool in_reset = true;
+  uint64_t reset_end = 0;
+  std::string test_name;
+
+ private:
+  std::vector<Agent*> agents_;
+};
+
+// SPARSE MEMORY
+class Memory {
+ public:
+  uint8_t read(uint64_t address) const;
+  void write(uint64_t address, uint8_t value);
+  void read_block(uint64_t address, size_t count, uint8_t* out) const;
+  void write_block(uint64_t address, size_t count, const uint8_t* data);
+  std::vector<uint8_t> bytes(uint64_t address, size_t count) const;
+  uint32_t read32(uint64_t address) const;
+  void write32(uint64_t address, uint32_t value);
+  bool load_image(const std::string& path);
+  void copy_from(const Memory& other, uint64_t address, size_t count);
+
+ private:
+  using Page = std::array<uint8_t, 4096>;
+  std::unordered_map<uint64_t, Page> pages_;
+};
+
+struct Range {
+  uint64_t lo = 0;
+  uint64_t hi = 0;  // one past the end
+  bool overlaps(uint64_t a, uint64_t b) const { return a < hi && lo < b; }
+  bool contains(uint64_t a, uint64_t b) const { return lo <= a && b <= hi; }
+};
+
+// AXI4-LITE MASTER
+class AxiLite : public Agent {
+ public:
+  explicit AxiLite(Sim& sim) : sim_(sim) {}
+  uint32_t read(uint32_t address, uint8_t* resp = nullptr);
+  void write(uint32_t address, uint32_t data, uint8_t strobe = 0xF, uint8_t* resp = nullptr);
+  void start_read(uint32_t address);
+  void start_write(uint32_t address, uint32_t data, uint8_t strobe);
+  bool busy() const { return read_pending_ || write_pending_; }
+  void drive() override;
+  void sample() override;
+  void reset() override;
+
+  double gap_probability = 0.3;
+  double ready_probability = 0.7;
+  bool no_gaps_once = false;
+  uint32_t last_rdata = 0;
+  uint8_t last_rresp = 0;
+  uint8_t last_bresp = 0;
+
+ private:
+  Sim& sim_;
+  bool read_pending_ = false;
+  bool ar_done_ = false;
+  bool write_pending_ = false;
+  bool aw_done_ = false;
+  bool w_done_ = false;
+  uint32_t ar_address_ = 0;
+  uint32_t aw_address_ = 0;
+  uint32_t w_data_ = 0;
+  uint8_t w_strobe_ = 0;
+  bool arvalid_ = false;
+  bool awvalid_ = false;
+  bool wvalid_ = false;
+  bool rready_ = false;
+  bool bready_ = false;
+};
+
+// AXI4 MEMORY SLAVE
+struct ErrorRule {
+  bool write = false;
+  int id = -1;
+  Range range{0, ~0ull};
+  int skip = 0;     // matching bursts passed before the first error
+  int count = 1;    // bursts that get an error, -1 for all
+  uint8_t resp = 2;
+  int owner = -1;   // job charged with the error, -1 to find it by address
+  int matched = 0;
+  int hits = 0;
+};
+
+struct Trap {
+  Range range;
+  int id = -1;
+  bool reads = true;
+  bool writes = true;
+  std::string what;
+};
+
+struct WriteWindow {
+  Range range;
+  int id = 0;
+  int owner = 0;
+};
+
+struct ReadBurst {
+  int id = 0;
+  uint64_t address = 0;
+  int beats = 0;
+  int sent = 0;
+  uint64_t ready_cycle = 0;
+  uint8_t resp = 0;
+  std::vector<uint8_t> data;
+};
+
+struct WriteBurst {
+  int id = 0;
+  uint64_t address = 0;
+  int beats = 0;
+  uint64_t ready_cycle = 0;
+  uint8_t resp = 0;
+  std::vector<std::array<uint8_t, 64>> data;
+  std::vector<uint64_t> strobe;
+};
+
+struct MemoryConfig {
+  uint64_t read_latency_min = 10;
+  uint64_t read_latency_max = 60;
+  uint64_t write_latency_min = 2;
+  uint64_t write_latency_max = 40;
+  double arready = 0.7;
+  double awready = 0.7;
+  double wready = 0.7;
+  double rvalid = 0.8;
+  double bvalid = 0.8;
+  bool interleave = true;
+  bool reorder = true;
+};
+
+class AxiMemory : public Agent {
+ public:
+  AxiMemory(Sim& sim, Memory& memory) : sim_(sim), mem_(memory) {}
+  void drive() override;
+  void sample() override;
+  void reset() override;
+
+  MemoryConfig config;
+  std::vector<ErrorRule> errors;
+  std::vector<Trap> traps;
+  std::vector<WriteWindow> windows;
+  std::vector<WriteWindow> read_windows;
+  std::function<void(const ErrorRule&, bool write, int id, uint64_t address, int beats)> on_error;
+  std::function<void(int id, uint64_t address, int beats)> on_read_issue;
+  std::function<void(int id, uint64_t address, int beats)> on_write_issue;
+  std::function<void(int id, uint64_t address, int beats, uint8_t resp)> on_write_done;
+  std::function<void(int id, uint64_t address, int beats)> on_write_applied;
+
+  uint64_t reads = 0;
+  uint64_t writes = 0;
+  uint64_t read_beats = 0;
+  uint64_t write_beats = 0;
+  size_t outstanding() const;
+
+ private:
+  uint8_t inject(bool write, int id, uint64_t address, int beats);
+  void check_traps(bool write, int id, uint64_t lo, uint64_t hi);
+  void check_windows(const WriteBurst& burst);
+  void match_writes();
+
+  Sim& sim_;
+  Memory& mem_;
+  std::map<int, std::deque<ReadBurst>> read_queues_;
+  std::map<int, std::deque<WriteBurst>> write_queues_;
+  std::deque<WriteBurst> aw_pending_;
+  std::deque<std::vector<std::pair<std::array<uint8_t, 64>, uint64_t>>> w_bursts_;
+  std::vector<std::pair<std::array<uint8_t, 64>, uint64_t>> w_current_;
+  bool arready_ = false;
+  bool awready_ = false;
+  bool wready_ = false;
+  bool rvalid_ = false;
+  bool bvalid_ = false;
+  int r_id_ = 0;
+  int b_id_ = 0;
+};
+
+// AXI4 PROTOCOL AND HAZARD MONITOR
+class AxiMonitor : public Agent {
+ public:
+  explicit AxiMonitor(Sim& sim) : sim_(sim) {}
+  void drive() override {}
+  void sample() override;
+  void reset() override;
+
+  // Job HARQ regions, by owner, for the read-after-write interlock check.
+  std::map<int, Range> harq_regions;
+  std::vector<int> read_ids{0, 1, 2};
+  std::vector<int> write_ids{0, 1, 2};
+  uint64_t harq_reads_checked = 0;
+  uint64_t harq_reads_while_writing = 0;
+  bool harq_write_outstanding(const Range& range) const {
+    for (auto& [write, issued] : harq_writes_)
+      if (range.overlaps(write.lo, write.hi)) return true;
+    return false;
+  }
+
+ private:
+  struct Channel {
+    bool pending = false;
+    uint64_t address = 0;
+    uint32_t len = 0, size = 0, burst = 0, id = 0;
+  };
+  void check_request(const char* name, const Channel& now, uint64_t address, uint32_t id,
+                     uint32_t len, uint32_t size, uint32_t burst, bool write);
+  void check_harq_read(uint64_t address, uint32_t len);
+
+  Sim& sim_;
+  Channel ar_, aw_;
+  bool w_pending_ = false;
+  std::array<uint32_t, 16> w_data_hold_{};
+  uint64_t w_strobe_hold_ = 0;
+  bool w_last_hold_ = false;
+  std::deque<uint32_t> aw_lengths_;
+  std::deque<uint32_t> w_counts_;
+  uint32_t w_beats_ = 0;
+  std::vector<std::pair<Range, uint64_t>> harq_writes_;  // range and AW cycle, awaiting B
+  std::deque<std::pair<int, Range>> aw_order_;
+  bool ar_valid_before_ = false;
+};
+
+// DESCRIPTOR RINGS
+struct Completion {
+  uint16_t index = 0;
+  std::array<uint32_t, 16> words{};
+};
+
+class RingDriver {
+ public:
+  RingDriver(Sim& sim, AxiLite& regs, Memory& memory, int ring)
+      : sim_(sim), regs_(regs), mem_(memory), ring_(ring) {}
+
+  void setup(uint64_t desc_base, uint64_t cpl_base, int size_log2, int weight);
+  uint32_t reg(uint32_t offset);
+  void write_reg(uint32_t offset, uint32_t value);
+  int size() const { return 1 << size_log2_; }
+  bool room() const { return uint16_t(posted_ - consumed_) < size(); }
+  uint16_t post(const std::array<uint32_t, 16>& desc);
+  void doorbell();
+  std::vector<Completion> service();
+  void consume(uint16_t count);
+  uint16_t posted() const { return posted_; }
+  uint16_t rung() const { return rung_; }
+  uint16_t completed() const { return completed_; }
+  uint16_t consumed() const { return consumed_; }
+  uint64_t desc_slot(uint16_t index) const { return desc_base_ + 64ull * (index % size()); }
+  uint64_t cpl_slot(uint16_t index) const { return cpl_base_ + 64ull * (index % size()); }
+  Range cpl_ring() const { return {cpl_base_, cpl_base_ + 64ull * size()}; }
+  Range desc_ring() const { return {desc_base_, desc_base_ + 64ull * size()}; }
+  void restart();
+
+  bool lazy_consume = true;
+  uint16_t cpl_writes = 0;  // completion records written, in index order
+
+ private:
+  Sim& sim_;
+  AxiLite& regs_;
+  Memory& mem_;
+  int ring_;
+  int size_log2_ = 1;
+  uint64_t desc_base_ = 0;
+  uint64_t cpl_base_ = 0;
+  uint16_t posted_ = 0;
+  uint16_t rung_ = 0;
+  uint16_t completed_ = 0;
+  uint16_t consumed_ = 0;
+};

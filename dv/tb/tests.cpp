@@ -1,0 +1,666 @@
+#include <cstring>
+
+#include "env.h"
+#include "sfec_regs.h"
+
+namespace {
+
+uint32_t ring_reg(int ring, uint32_t offset) { return SFEC_RING_BASE(ring) + offset; }
+
+std::vector<Job*> all_jobs(Env& env) {
+  std::vector<Job*> list;
+  for (auto& job : env.jobs) list.push_back(job.get());
+  return list;
+}
+
+void start(Env& env, int size_log2 = 4) {
+  env.boot();
+  env.setup_rings(size_log2);
+  env.load_case(env.case_dir);
+}
+
+// Copies a job so that it can be posted again, for instance after a reset.
+Job& repost_copy(Env& env, const Job& job) {
+  auto copy = std::make_unique<Job>();
+  copy->id = int(env.jobs.size());
+  copy->name = job.name + "_again";
+  copy->ring = job.ring;
+  copy->desc = job.desc;
+  copy->keys = job.keys;
+  copy->trap = job.trap;
+  copy->expect_ok = job.expect_ok;
+  env.jobs.push_back(std::move(copy));
+  return *env.jobs.back();
+}
+
+// REGISTERS
+struct RegReset {
+  uint32_t offset;
+  uint32_t value;
+};
+
+void check_reset_values(Env& env) {
+  const RegReset global[] = {{SFEC_ID, SFEC_ID_VALUE}, {SFEC_STATUS, 0},       {SFEC_IRQ_ENABLE, 0},
+                             {SFEC_IRQ_STATUS, 0},     {SFEC_ENGINE0_BUSY, 0}, {SFEC_ENGINE1_BUSY, 0},
+                             {SFEC_BLOCKS_DECODED, 0}};
+  for (auto& reg : global)
+    if (env.regs.read(reg.offset) != reg.value)
+      env.sim.fail("register 0x%03x reads 0x%08x after reset, expected 0x%08x", reg.offset, env.regs.last_rdata, reg.value);
+  const RegReset ring[] = {{SFEC_RING_DESC_BASE_LO, 0}, {SFEC_RING_DESC_BASE_HI, 0}, {SFEC_RING_CPL_BASE_LO, 0},
+                           {SFEC_RING_CPL_BASE_HI, 0},  {SFEC_RING_SIZE_LOG2, 1},    {SFEC_RING_CTRL, 0x100},
+                           {SFEC_RING_STATUS, 0},       {SFEC_RING_DESC_PROD, 0},    {SFEC_RING_DESC_CONS, 0},
+                           {SFEC_RING_CPL_PROD, 0},     {SFEC_RING_CPL_CONS, 0}};
+  for (int r = 0; r < 4; r++)
+    for (auto& reg : ring)
+      if (env.regs.read(ring_reg(r, reg.offset)) != reg.value)
+        env.sim.fail("ring %d register 0x%02x reads 0x%08x after reset, expected 0x%08x", r, reg.offset,
+                     env.regs.last_rdata, reg.value);
+  uint32_t cycles = env.regs.read(SFEC_CYCLE_COUNT);
+  uint64_t since = env.sim.cycle - env.sim.reset_end;
+  if (cycles == 0 || cycles > since) env.sim.fail("CYCLE_COUNT reads %u, %llu cycles after reset", cycles, (unsigned long long)since);
+  if (env.sim.top->irq != 0) env.sim.fail("irq is 0x%x after reset", (unsigned)env.sim.top->irq);
+}
+
+void test_regs(Env& env) {
+  env.boot();
+  check_reset_values(env);
+  AxiLite& regs = env.regs;
+  Sim& sim = env.sim;
+
+  // Read-write fields and their masks
+  struct Field {
+    uint32_t address, mask;
+  };
+  std::vector<Field> fields = {{SFEC_IRQ_ENABLE, 0xF}};
+  for (int r = 0; r < 4; r++) {
+    fields.push_back({ring_reg(r, SFEC_RING_DESC_BASE_LO), 0xFFFFFFC0});
+    fields.push_back({ring_reg(r, SFEC_RING_DESC_BASE_HI), 0xFF});
+    fields.push_back({ring_reg(r, SFEC_RING_CPL_BASE_LO), 0xFFFFFFC0});
+    fields.push_back({ring_reg(r, SFEC_RING_CPL_BASE_HI), 0xFF});
+    fields.push_back({ring_reg(r, SFEC_RING_CPL_CONS), 0xFFFF});
+  }
+  for (auto& field : fields)
+    for (uint32_t pattern : {0xFFFFFFFFu, 0xA5A5A5A5u, 0x5A5A5A5Au, uint32_t(sim.rng()), 0u}) {
+      uint8_t strobe = uint8_t(sim.uniform(0, 15));
+      regs.write(field.address, pattern, strobe);
+      if (regs.read(field.address) != (pattern & field.mask))
+        sim.fail("register 0x%03x reads 0x%08x after writing 0x%08x with strobe 0x%x, expected 0x%08x", field.address,
+                 regs.last_rdata, pattern, strobe, pattern & field.mask);
+    }
+
+  // SIZE_LOG2 takes 1 to 12 only; CTRL keeps enable and weight
+  for (int r = 0; r < 4; r++) {
+    uint32_t address = ring_reg(r, SFEC_RING_SIZE_LOG2);
+    for (uint32_t value = 0; value < 16; value++) {
+      uint32_t before = regs.read(address);
+      regs.write(address, 0xFFFFFFF0u | value);
+      uint32_t expect = value >= 1 && value <= 12 ? value : before;
+      if (regs.read(address) != expect)
+        sim.fail("ring %d SIZE_LOG2 reads %u after writing %u over %u", r, regs.last_rdata, value, before);
+    }
+    regs.write(ring_reg(r, SFEC_RING_CTRL), 0xFFFFFFFEu);
+    if (regs.read(ring_reg(r, SFEC_RING_CTRL)) != 0xF00) sim.fail("ring %d CTRL reads 0x%x, expected 0xf00", r, regs.last_rdata);
+    regs.write(ring_reg(r, SFEC_RING_CTRL), 0x100);
+  }
+
+  // Read-only registers ignore writes
+  for (uint32_t address : {SFEC_ID, SFEC_STATUS, SFEC_IRQ_STATUS, SFEC_ENGINE0_BUSY, SFEC_ENGINE1_BUSY,
+                           SFEC_BLOCKS_DECODED}) {
+    uint32_t before = regs.read(address);
+    uint8_t resp;
+    regs.write(address, ~before, 0xF, &resp);
+    if (regs.read(address) != before) sim.fail("read-only register 0x%03x changed to 0x%08x on a write", address, regs.last_rdata);
+  }
+  for (int r = 0; r < 4; r++)
+    for (uint32_t offset : {SFEC_RING_STATUS, SFEC_RING_DESC_CONS, SFEC_RING_CPL_PROD}) {
+      uint8_t resp;
+      regs.write(ring_reg(r, offset), 0x1234, 0xF, &resp);
+      if (regs.read(ring_reg(r, offset)) != 0) sim.fail("ring %d read-only register 0x%02x changed on a write", r, offset);
+    }
+  uint8_t ignored;
+  regs.write(SFEC_CYCLE_COUNT, 0xF0000000u, 0xF, &ignored);
+  if (regs.read(SFEC_CYCLE_COUNT) >= 0xF0000000u) sim.fail("CYCLE_COUNT took a written value");
+
+  // Write-only registers answer OKAY
+  for (uint32_t address : {SFEC_HARQ_CTRL, SFEC_PERF_CTRL, ring_reg(0, SFEC_RING_CMD), ring_reg(3, SFEC_RING_CMD)}) {
+    uint8_t resp;
+    regs.read(address, &resp);
+    if (resp != 0) sim.fail("read of write-only register 0x%03x answered %d", address, resp);
+  }
+
+  // Unmapped addresses
+  uint32_t irq_enable = regs.read(SFEC_IRQ_ENABLE);
+  for (uint32_t address : {0x028u, 0x02Cu, 0x040u, 0x0FCu, 0x130u, 0x13Cu, 0x1B4u, 0x200u, 0x204u, 0x7F0u, 0xFFCu}) {
+    uint8_t resp;
+    uint32_t data = regs.read(address, &resp);
+    if (resp != 2 || data != 0) sim.fail("read of unmapped 0x%03x answered %d with 0x%08x, expected SLVERR and 0", address, resp, data);
+    regs.write(address, 0xFFFFFFFF, 0xF, &resp);
+    if (resp != 2) sim.fail("write of unmapped 0x%03x answered %d, expected SLVERR", address, resp);
+  }
+  if (regs.read(SFEC_IRQ_ENABLE) != irq_enable) sim.fail("an unmapped write changed IRQ_ENABLE");
+
+  // Cycle counter and its clear
+  uint32_t first = regs.read(SFEC_CYCLE_COUNT);
+  uint64_t at = sim.cycle;
+  sim.run(100);
+  uint32_t second = regs.read(SFEC_CYCLE_COUNT);
+  uint64_t elapsed = sim.cycle - at;
+  if (second - first < 100 || second - first > elapsed + 2)
+    sim.fail("CYCLE_COUNT advanced by %u over %llu cycles", second - first, (unsigned long long)elapsed);
+  regs.write(SFEC_PERF_CTRL, 1);
+  at = sim.cycle;
+  uint32_t cleared = regs.read(SFEC_CYCLE_COUNT);
+  if (cleared > sim.cycle - at + 2) sim.fail("CYCLE_COUNT reads %u just after PERF_CTRL[0]", cleared);
+
+  // Base and size writes are ignored while a ring is enabled, and CMD[0] too
+  RingDriver& ring = *env.rings[1];
+  ring.setup(0x78'0001'0000ull, 0x79'0001'0000ull, 2, 1);
+  for (int r = 0; r < 4; r++) env.axi.read_windows.push_back({env.rings[r]->desc_ring(), 0, -1});
+  env.axi.windows.push_back({ring.cpl_ring(), 0, -1});
+  regs.write(ring_reg(1, SFEC_RING_DESC_BASE_LO), 0x1000);
+  regs.write(ring_reg(1, SFEC_RING_CPL_BASE_HI), 0x12);
+  regs.write(ring_reg(1, SFEC_RING_SIZE_LOG2), 5);
+  if (regs.read(ring_reg(1, SFEC_RING_DESC_BASE_LO)) != 0x00010000u || regs.read(ring_reg(1, SFEC_RING_CPL_BASE_HI)) != 0x79 ||
+      regs.read(ring_reg(1, SFEC_RING_SIZE_LOG2)) != 2)
+    sim.fail("ring base or size changed while the ring was enabled");
+  regs.write(ring_reg(1, SFEC_RING_CPL_CONS), 0);
+
+  // Interrupt condition and enable, with one completion on ring 1
+  regs.write(SFEC_IRQ_ENABLE, 0);
+  Job& job = env.add_unsupported(1, 0xBEEF);
+  env.post(job);
+  ring.doorbell();
+  sim.wait_until([&] { return regs.read(SFEC_IRQ_STATUS) & 2; }, 5000, "IRQ_STATUS[1]");
+  if (sim.top->irq) sim.fail("irq 0x%x with IRQ_ENABLE clear", (unsigned)sim.top->irq);
+  regs.write(SFEC_IRQ_ENABLE, 2);
+  sim.run(3);
+  if (sim.top->irq != 2) sim.fail("irq is 0x%x with ring 1 pending and enabled", (unsigned)sim.top->irq);
+  if (regs.read(ring_reg(1, SFEC_RING_STATUS)) & SFEC_RING_STATUS_BUSY) sim.fail("ring 1 busy after its only job completed");
+  ring.lazy_consume = false;
+  for (auto& c : ring.service()) {
+    uint32_t expect0 = 0xBEEFu | uint32_t(SFEC_STATUS_UNSUPPORTED) << 16;
+    if (c.words[0] != expect0 || c.words[1] != 0) sim.fail("ring 1 completion words 0x%08x 0x%08x", c.words[0], c.words[1]);
+  }
+  sim.run(3);
+  if (sim.top->irq != 0 || regs.read(SFEC_IRQ_STATUS) != 0) sim.fail("irq stays up after CPL_CONS caught up");
+
+  // CMD[0] is ignored while enabled and zeroes the indices once disabled
+  regs.write(ring_reg(1, SFEC_RING_CPL_CONS), 7);
+  regs.write(ring_reg(1, SFEC_RING_CMD), SFEC_RING_CMD_RESET_IDX);
+  if (regs.read(ring_reg(1, SFEC_RING_CPL_CONS)) != 7) sim.fail("CMD[0] acted on an enabled ring");
+  regs.write(ring_reg(1, SFEC_RING_CTRL), 0x100);
+  regs.write(ring_reg(1, SFEC_RING_CMD), SFEC_RING_CMD_RESET_IDX);
+  for (uint32_t offset : {SFEC_RING_DESC_PROD, SFEC_RING_DESC_CONS, SFEC_RING_CPL_PROD, SFEC_RING_CPL_CONS})
+    if (regs.read(ring_reg(1, offset)) != 0) sim.fail("ring 1 index 0x%02x not zeroed by CMD[0]", offset);
+  env.rings[1]->restart();
+  job.done = true;
+  sim.note("register map, masks, SLVERR decoding, counters, interrupt and CMD rules checked");
+  printf("PASS %s\n", sim.test_name.c_str());
+}
+
+// UNSUPPORTED RINGS
+void test_unsupported(Env& env) {
+  env.boot();
+  env.setup_rings(2);
+  std::vector<Job*> list;
+  for (int i = 0; i < 60; i++) {
+    int ring = 1 + int(env.sim.uniform(0, 2));
+    list.push_back(&env.add_unsupported(ring, uint16_t(env.sim.rng())));
+  }
+  env.use_irq = false;
+  env.run_jobs(std::vector<Job*>(list.begin(), list.begin() + 30), 200000);
+  env.use_irq = true;
+  env.run_jobs(std::vector<Job*>(list.begin() + 30, list.end()), 200000);
+  env.finish();
+}
+
+// LDPC DECODE CASES
+void test_case(Env& env) {
+  start(env);
+  env.run(env.sim.watchdog);
+  env.finish();
+}
+
+void test_case_hostile(Env& env) {
+  start(env);
+  env.set_memory_hostile();
+  env.run(env.sim.watchdog);
+  env.finish();
+}
+
+void test_case_latency(Env& env) {
+  start(env);
+  env.axi.config.read_latency_min = 200;
+  env.axi.config.read_latency_max = 220;
+  env.run(env.sim.watchdog);
+  env.finish();
+}
+
+// Interleaves unsupported-ring traffic with ring 0 and keeps 200-cycle read latency.
+void test_dr1(Env& env) {
+  start(env, 5);
+  env.axi.config.read_latency_min = 200;
+  env.axi.config.read_latency_max = 230;
+  std::vector<Job*> list;
+  size_t decode_jobs = env.jobs.size();
+  for (size_t i = 0; i < decode_jobs; i++) {
+    list.push_back(env.jobs[i].get());
+    for (int k = 0; k < 3; k++) list.push_back(&env.add_unsupported(1 + k, uint16_t(i * 3 + k)));
+  }
+  env.run_jobs(list, env.sim.watchdog);
+  env.finish();
+}
+
+void test_packed_rows(Env& env) {
+  start(env);
+  env.set_memory_fast();
+  env.run(env.sim.watchdog);
+  env.finish();
+}
+
+void test_zsweep(Env& env) {
+  start(env, 5);
+  env.set_memory_fast();
+  env.run(env.sim.watchdog);
+  env.finish();
+}
+
+void test_early_term(Env& env) {
+  start(env);
+  env.set_memory_fast();
+  for (auto& job : env.jobs) {
+    env.run_jobs({job.get()}, 400000);
+    env.sim.note("job %s: iter_max %u, iter_sum %u, status %u, %llu cycles from post to completion", job->name.c_str(),
+                 job->record[2] >> 16 & 0x1F, job->record[3], job->record[0] >> 16 & 0xFF,
+                 (unsigned long long)(job->done_cycle - job->post_cycle));
+  }
+  env.finish();
+}
+
+void test_rev2_span(Env& env) {
+  start(env);
+  env.run(env.sim.watchdog);
+  for (size_t i = 1; i < env.jobs.size(); i++) {
+    Job& prev = *env.jobs[i - 1];
+    Job& next = *env.jobs[i];
+    if (next.key("combine") && next.key("span") != (prev.record[4] & 0x7FFF))
+      env.sim.fail("job %s was posted with the span %llu computed in software, the design reports %u for %s",
+                   next.name.c_str(), (unsigned long long)next.key("span"), prev.record[4] & 0x7FFF, prev.name.c_str());
+  }
+  env.finish();
+}
+
+void test_own_read(Env& env) {
+  start(env);
+  env.axi.config.write_latency_min = 300;
+  env.axi.config.write_latency_max = 700;
+  env.axi.config.reorder = true;
+  env.run(env.sim.watchdog);
+  env.finish();
+}
+
+// INVALID PARAMETERS
+void test_invalid(Env& env) {
+  start(env);
+  for (auto& job : env.jobs)
+    if (job->trap) job->expect_status = SFEC_STATUS_INVALID_PARAM;
+  env.run(env.sim.watchdog);
+  env.finish();
+}
+
+// AXI ERRORS
+void expect(Env& env, const char* name, int status) { env.job(name).expect_status = status; }
+
+void add_error(Env& env, bool write, int id, Range range, int owner, int skip = 0, uint8_t resp = 2) {
+  ErrorRule rule;
+  rule.write = write;
+  rule.id = id;
+  rule.range = range;
+  rule.owner = owner;
+  rule.skip = skip;
+  rule.resp = resp;
+  env.axi.errors.push_back(rule);
+}
+
+Range llr_range(Job& job) { return {job.key("llr_addr"), job.key("llr_addr") + job.key("g")}; }
+Range out_range(Job& job) { return {job.key("out_addr"), job.key("out_addr") + job.key("tbs") / 8}; }
+Range harq_range(Job& job) {
+  return {job.key("harq_addr"), job.key("harq_addr") + 64 * job.key("stride") * job.key("c")};
+}
+
+void require_hit(Env& env) {
+  for (auto& rule : env.axi.errors)
+    if (rule.hits == 0) env.sim.fail("an injected error never matched a transaction; the test did not exercise it");
+}
+
+void test_err_desc_fetch(Env& env) {
+  start(env, 3);
+  env.set_memory_fast();
+  // Each descriptor goes out alone, so the failed burst holds exactly one slot.
+  env.doorbell_batch = 1;
+  std::vector<Job*> list;
+  for (auto& job : env.jobs) list.push_back(job.get());
+  Job& unsupported = env.add_unsupported(2, 0x77);
+  list.push_back(&unsupported);
+  Job& victim = *list[2];
+  add_error(env, false, 0, {env.rings[0]->desc_slot(2), env.rings[0]->desc_slot(2) + 64}, -1, 0, 3);
+  add_error(env, false, 0, {env.rings[2]->desc_slot(0), env.rings[2]->desc_slot(0) + 64}, -1, 0, 2);
+  for (Job* job : list) {
+    env.run_jobs({job}, 400000);
+    if (job == &victim && !job->fetch_error) env.sim.fail("the failed fetch did not hit job %s", job->name.c_str());
+  }
+  if (!unsupported.fetch_error) env.sim.fail("the failed fetch on ring 2 did not hit its descriptor");
+  require_hit(env);
+  env.finish();
+}
+
+void test_err_llr_read(Env& env) {
+  start(env);
+  Job& victim = env.job("bad");
+  expect(env, "bad", SFEC_STATUS_AXI_ERROR);
+  add_error(env, false, 1, llr_range(victim), victim.id, int(victim.key("err_skip")));
+  env.run(env.sim.watchdog);
+  require_hit(env);
+  env.finish();
+}
+
+void test_err_payload_write(Env& env) {
+  start(env);
+  Job& victim = env.job("bad");
+  expect(env, "bad", SFEC_STATUS_AXI_ERROR);
+  add_error(env, true, 2, out_range(victim), victim.id, 0, 3);
+  env.run(env.sim.watchdog);
+  require_hit(env);
+  env.finish();
+}
+
+// Error on job "bad", then a dependent retransmission, a clean first transmission and a
+// combining one: AXI_ERROR, HARQ_DEP, OK, then a normal combine.
+void poison_flow(Env& env, bool write, int id, int skip) {
+  start(env);
+  Job& victim = env.job("bad");
+  Job& dependent = env.job("dep");
+  expect(env, "bad", SFEC_STATUS_AXI_ERROR);
+  expect(env, "dep", SFEC_STATUS_HARQ_DEP);
+  Range range = id == 1 && !write ? llr_range(victim) : harq_range(victim);
+  add_error(env, write, id, range, victim.id, int(victim.key("err_skip", skip)));
+  env.run(env.sim.watchdog);
+  require_hit(env);
+  if (!dependent.done) env.sim.fail("dependent job never ran");
+  env.finish();
+}
+
+void test_poison_harq_write(Env& env) { poison_flow(env, true, 1, 1); }
+void test_poison_llr_read(Env& env) { poison_flow(env, false, 1, 2); }
+void test_poison_harq_read(Env& env) { poison_flow(env, false, 2, 1); }
+
+void test_poison_sticky(Env& env) {
+  start(env);
+  for (auto& job : env.jobs)
+    if (job->name.rfind("bad", 0) == 0) {
+      job->expect_status = SFEC_STATUS_AXI_ERROR;
+      add_error(env, true, 1, harq_range(*job), job->id);
+    }
+  expect(env, "dep", SFEC_STATUS_HARQ_DEP);
+  std::vector<Job*> before, after;
+  bool cleared = false;
+  for (auto& job : env.jobs) (job->name == "clear" || cleared ? (cleared = true, after) : before).push_back(job.get());
+  env.run_jobs(before, env.sim.watchdog);
+  if (!(env.regs.read(SFEC_STATUS) & SFEC_STATUS_POISON)) env.sim.fail("STATUS[4] is clear after nine poisoned regions");
+  env.regs.write(SFEC_HARQ_CTRL, 1);
+  env.harq.clear();
+  if (env.regs.read(SFEC_STATUS) & SFEC_STATUS_POISON) env.sim.fail("STATUS[4] stays set after HARQ_CTRL[0]");
+  env.run_jobs(after, env.sim.watchdog);
+  require_hit(env);
+  env.finish();
+}
+
+void test_late_payload_error(Env& env) {
+  start(env);
+  env.axi.config.write_latency_max = 20;
+  Job& victim = env.job("bad");
+  expect(env, "bad", SFEC_STATUS_AXI_ERROR);
+  victim.harq_intact = true;
+  add_error(env, true, 2, out_range(victim), victim.id, 0);
+  auto charge = env.axi.on_error;
+  Range region = harq_range(victim);
+  env.axi.on_error = [&env, charge, region](const ErrorRule& rule, bool write, int id, uint64_t address, int beats) {
+    if (env.monitor.harq_write_outstanding(region))
+      env.sim.fail("the payload error came while a HARQ write was awaiting B; the case does not test a late error");
+    charge(rule, write, id, address, beats);
+  };
+  env.run(env.sim.watchdog);
+  require_hit(env);
+  Job& next = env.job("next");
+  uint32_t status = next.record[0] >> 16 & 0xFF;
+  if (status == SFEC_STATUS_HARQ_DEP) env.sim.fail("a payload write error after the HARQ writes poisoned the region");
+  env.finish();
+}
+
+void test_err_cpl_write(Env& env) {
+  start(env, 3);
+  env.set_memory_fast();
+  std::vector<Job*> list = all_jobs(env);
+  RingDriver& ring = *env.rings[0];
+  add_error(env, true, 0, {ring.cpl_slot(2), ring.cpl_slot(2) + 64}, -1);
+  env.run_jobs(std::vector<Job*>(list.begin(), list.begin() + 2), 400000);
+  for (size_t i = 2; i < list.size() && ring.room(); i++) env.post(*list[i]);
+  ring.doorbell();
+  env.sim.wait_until([&] { return env.halted[0]; }, 400000, "the failed completion write");
+  env.sim.wait_until([&] { return env.regs.read(SFEC_STATUS) & 1; }, 2000, "STATUS[0] after the failed completion write");
+  if (!(ring.reg(SFEC_RING_STATUS) & SFEC_RING_STATUS_ERROR)) env.sim.fail("RING_STATUS.error clear after the failed write");
+  if (!(env.sim.top->irq & 1)) env.sim.fail("irq[0] low while ring 0 has its error bit set");
+  env.sim.run(30000);
+  if (ring.reg(SFEC_RING_CPL_PROD) != 2) env.sim.fail("CPL_PROD moved past the failed record to %u", env.regs.last_rdata);
+
+  // Recovery as the specification gives it
+  ring.write_reg(SFEC_RING_CTRL, 0x100);
+  env.sim.wait_until([&] { return !(ring.reg(SFEC_RING_STATUS) & SFEC_RING_STATUS_BUSY); }, 50000,
+                     "RING_STATUS.busy to clear on the halted, disabled ring");
+  ring.write_reg(SFEC_RING_CMD, SFEC_RING_CMD_RESET_IDX | SFEC_RING_CMD_CLEAR_ERR);
+  if (env.regs.read(SFEC_STATUS) & 1) env.sim.fail("STATUS[0] stays set after CMD[1]");
+  env.drain(50000);
+  for (size_t i = 2; i < list.size(); i++)
+    if (list[i]->posted)
+      for (auto& range : list[i]->write_ranges) env.shadow.copy_from(env.memory, range.lo, range.hi - range.lo);
+  env.abandon_in_flight();
+  std::vector<Job*> again;
+  for (size_t i = 2; i < list.size(); i++) {
+    list[i]->done = true;
+    again.push_back(&repost_copy(env, *list[i]));
+  }
+  ring.restart();
+  ring.write_reg(SFEC_RING_CTRL, SFEC_RING_CTRL_ENABLE | SFEC_RING_CTRL_WEIGHT(1));
+  env.halted[0] = false;
+  env.run_jobs(again, 400000);
+  env.finish();
+}
+
+// RESETS
+void test_reset_alone(Env& env) {
+  env.boot();
+  check_reset_values(env);
+  env.setup_rings(3);
+  env.regs.write(SFEC_IRQ_ENABLE, 0xA);
+  env.sim.run(env.sim.uniform(10, 200));
+  env.sim.apply_reset(int(env.sim.uniform(1, 8)));
+  check_reset_values(env);
+  env.setup_rings(4);
+  env.load_case(env.case_dir);
+  env.run(env.sim.watchdog);
+  env.finish();
+}
+
+void test_reset_first_access(Env& env) {
+  env.boot();
+  for (int round = 0; round < 4; round++) {
+    // A request held through reset must wait for it and then be served at once.
+    if (round & 1) env.regs.start_read(SFEC_ID);
+    env.sim.apply_reset(int(env.sim.uniform(1, 6)));
+    env.regs.no_gaps_once = true;
+    if (!(round & 1)) env.regs.start_read(SFEC_ID);
+    env.sim.wait_until([&] { return !env.regs.busy(); }, 100, "the first access after reset");
+    if (env.regs.last_rdata != SFEC_ID_VALUE || env.regs.last_rresp != 0)
+      env.sim.fail("first read after reset returned 0x%08x, response %d", env.regs.last_rdata, env.regs.last_rresp);
+    env.sim.apply_reset(int(env.sim.uniform(1, 6)));
+    env.regs.no_gaps_once = true;
+    env.regs.start_write(SFEC_IRQ_ENABLE, 0x5, 0xF);
+    env.sim.wait_until([&] { return !env.regs.busy(); }, 100, "the first write after reset");
+    if (env.regs.last_bresp != 0 || env.regs.read(SFEC_IRQ_ENABLE) != 0x5)
+      env.sim.fail("first write after reset was not served (response %d, IRQ_ENABLE 0x%x)", env.regs.last_bresp,
+                   env.regs.last_rdata);
+  }
+  env.setup_rings(4);
+  env.load_case(env.case_dir);
+  env.run(env.sim.watchdog);
+  env.finish();
+}
+
+void test_reset_mid(Env& env) {
+  start(env);
+  std::vector<Job*> list = all_jobs(env);
+  size_t half = list.size() / 2;
+  for (int round = 0; round < 2; round++) {
+    uint64_t when = env.sim.cycle + env.sim.uniform(3000, 9000);
+    for (Job* job : list)
+      if (!job->posted && env.rings[0]->room()) env.post(*job);
+    env.rings[0]->doorbell();
+    while (env.sim.cycle < when) env.service_all();
+    size_t outstanding = env.axi.outstanding();
+    env.sim.note("reset %d with %zu memory transactions outstanding", round, outstanding);
+    env.sim.apply_reset(int(env.sim.uniform(1, 10)));
+    check_reset_values(env);
+    env.harq = sfec::HarqState();
+    for (Job* job : list)
+      if (job->posted && !job->done)
+        for (auto& range : job->write_ranges) env.shadow.copy_from(env.memory, range.lo, range.hi - range.lo);
+    std::vector<Job*> next;
+    for (Job* job : list) {
+      if (job->posted && !job->done) {
+        job->done = true;
+        next.push_back(&repost_copy(env, *job));
+      } else if (!job->posted) {
+        next.push_back(job);
+      }
+    }
+    env.abandon_in_flight();
+    env.setup_rings(4);
+    list = next;
+    (void)half;
+  }
+  env.run_jobs(list, env.sim.watchdog);
+  env.finish();
+}
+
+// RANDOM MIXES
+void test_mix(Env& env, bool irq) {
+  start(env, 3);
+  env.set_memory_hostile();
+  env.use_irq = irq;
+  std::vector<Job*> list;
+  size_t decode_jobs = env.jobs.size();
+  for (size_t i = 0; i < decode_jobs; i++) {
+    list.push_back(env.jobs[i].get());
+    if (env.sim.chance(0.3)) list.push_back(&env.add_unsupported(1 + int(env.sim.uniform(0, 2)), uint16_t(i)));
+  }
+  env.doorbell_batch = 1 + uint32_t(env.sim.uniform(0, 4));
+  env.run_jobs(list, env.sim.watchdog);
+  env.finish();
+}
+
+// THROUGHPUT
+void test_throughput(Env& env) {
+  start(env, 5);
+  env.set_memory_throughput();
+  env.doorbell_batch = 32;
+  uint32_t blocks = 0;
+  for (auto& job : env.jobs) blocks += uint32_t(job->key("c"));
+  env.regs.write(SFEC_PERF_CTRL, 1);
+  env.run(env.sim.watchdog);
+  uint32_t cycles = env.regs.read(SFEC_CYCLE_COUNT);
+  uint32_t busy0 = env.regs.read(SFEC_ENGINE0_BUSY);
+  uint32_t busy1 = env.regs.read(SFEC_ENGINE1_BUSY);
+  uint32_t decoded = env.regs.read(SFEC_BLOCKS_DECODED);
+  // Each block carries K' - 24 = 8,424 information bits, as in the budget.
+  double info_bits = 8424.0 * blocks;
+  double gbps = info_bits * 333e6 / cycles / 1e9;
+  double pct0 = 100.0 * busy0 / cycles, pct1 = 100.0 * busy1 / cycles;
+  double per_block = double(busy0 + busy1) / blocks;
+  uint32_t iterations = uint32_t(env.jobs[0]->key("iter"));
+  printf("THROUGHPUT blocks %u decoded %u cycles %u\n", blocks, decoded, cycles);
+  printf("THROUGHPUT decoded %.3f Gb/s at 333 MHz (target >= 4.0)\n", gbps);
+  printf("THROUGHPUT engine 0 busy %.1f%%, engine 1 busy %.1f%% (target >= 85%% each)\n", pct0, pct1);
+  printf("THROUGHPUT %.0f engine cycles per block, %.1f per iteration (budget about 910 and 114)\n", per_block,
+         per_block / iterations);
+  if (decoded != blocks) env.sim.fail("BLOCKS_DECODED is %u after %u blocks", decoded, blocks);
+  env.finish();
+  bool met = gbps >= 4.0 && pct0 >= 85.0 && pct1 >= 85.0;
+  if (!met) {
+    printf("FAIL %s: throughput target missed\n", env.sim.test_name.c_str());
+    fflush(stdout);
+    std::_Exit(1);
+  }
+}
+
+struct Entry {
+  const char* name;
+  std::function<void(Env&)> run;
+  uint64_t watchdog;
+};
+
+const std::vector<Entry> kTests = {
+    {"regs", test_regs, 200000},
+    {"unsupported", test_unsupported, 400000},
+    {"dec-single", test_case, 400000},
+    {"dec-multi", test_case, 600000},
+    {"dec-c152", test_case_latency, 3000000},
+    {"dec-qm", test_case_hostile, 600000},
+    {"dec-rv", test_case, 600000},
+    {"dec-lbrm", test_case, 600000},
+    {"dec-bg2-short", test_case, 400000},
+    {"dec-z2", test_packed_rows, 400000},
+    {"dec-z384", test_case, 600000},
+    {"dec-zsweep", test_zsweep, 2000000},
+    {"harq-b2b", test_case_hostile, 1000000},
+    {"invalid", test_invalid, 600000},
+    {"err-desc-fetch", test_err_desc_fetch, 1000000},
+    {"err-llr-read", test_err_llr_read, 600000},
+    {"err-harq-read", test_poison_harq_read, 800000},
+    {"err-harq-write", test_poison_harq_write, 800000},
+    {"err-payload-write", test_err_payload_write, 600000},
+    {"err-cpl-write", test_err_cpl_write, 1000000},
+    {"poison-sticky", test_poison_sticky, 2000000},
+    {"reset-alone", test_reset_alone, 400000},
+    {"reset-mid", test_reset_mid, 1500000},
+    {"reset-first-access", test_reset_first_access, 400000},
+    {"mix-1", [](Env& env) { test_mix(env, true); }, 3000000},
+    {"mix-2", [](Env& env) { test_mix(env, false); }, 3000000},
+    {"mix-3", [](Env& env) { test_mix(env, true); }, 3000000},
+    {"throughput", test_throughput, 1500000},
+    {"dr1-retx-latency", test_dr1, 2000000},
+    {"dr2-rv3-wrap", test_case, 600000},
+    {"dr2-e-above-3ncb", test_case, 600000},
+    {"dr3-packed-rows", test_packed_rows, 600000},
+    {"dr4-packed-error", test_err_llr_read, 600000},
+    {"dr5-poison-harq-write", test_poison_harq_write, 1000000},
+    {"dr5-poison-llr-read", test_poison_llr_read, 1000000},
+    {"dr6-unequal-e", test_case, 1500000},
+    {"dr9-early-term", test_early_term, 2000000},
+    {"rev2-span", test_rev2_span, 1500000},
+    {"rev2-own-read", test_own_read, 1500000},
+    {"rev2-late-payload-error", test_late_payload_error, 1000000},
+    {"rev2-rep-order", test_case, 400000},
+};
+
+}  // namespace
+
+int run_test(Env& env, const std::string& name) {
+  for (auto& entry : kTests)
+    if (name == entry.name) {
+      env.sim.watchdog = entry.watchdog;
+      entry.run(env);
+      return 0;
+    }
+  printf("FAIL %s: no such test\n", name.c_str());
+  return 1;
+}

@@ -1,0 +1,10 @@
+rtl/common/sfec_crc_pkg.sv
+rtl/common/sfec_ram_1r1w.sv
+rtl/common/sfec_ram_1p.sv
+rtl/common/sfec_fifo.sv
+rtl/common/sfec_skid.sv
+rtl/common/sfec_divider.sv
+rtl/common/sfec_burst_split.sv
+rtl/common/sfec_chk_handshake.sv
+rtl/common/sfec_fifo_chk.sv
+rtl/common/sfec_skid_chk.sv

@@ -1,0 +1,302 @@
+// Layered min-sum LDPC engine datapath with ping-pong LLR and APP banks.
+module sfec_ldcore
+  import sfec_pkg::*;
+  import sfec_ld_pkg::*;
+#(
+    parameter int unsigned Lanes = NumLanes
+) (
+    input logic       clk,
+    input logic       rst_n,
+    sfec_eng_if.core  eng
+);
+
+  localparam int unsigned Groups = Lanes / GroupLanes;
+  localparam int unsigned QAddrWidth = $clog2(NumSlots * MaxDegree);
+  localparam int unsigned RowAddrWidth = $clog2(MaxRows);
+
+  typedef struct packed {
+    logic                   valid;
+    logic                   readout;
+    logic [SlotWidth-1:0]   slot;
+    logic [DegreeWidth-1:0] index;
+    logic [RowWidth-1:0]    row;
+    logic                   first;
+    logic                   last;
+    logic                   fresh;
+  } read_tag_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic [ColumnWidth-1:0] column;
+    logic [SlotWidth-1:0]   slot;
+    logic [DegreeWidth-1:0] index;
+    logic                   first;
+    logic                   last;
+    logic [MaxSegments-1:0] segments;
+  } write_tag_t;
+
+  // SHIFT AMOUNTS
+  // Rotation by s within Z uses s, s + Lanes - Z and Z - s.
+  logic [ShiftWidth-1:0] wrap_offset;
+
+  assign wrap_offset = ShiftWidth'(Lanes) - ShiftWidth'(eng.z);
+
+  // BANKS
+  app_t [NumBanks-1:0][Lanes-1:0] bank_read_data;
+  app_t [Lanes-1:0] write_app;
+  logic [Groups-1:0] write_groups;
+  write_tag_t write_tag_4;
+
+  for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
+    sfec_ldcore_bank #(
+        .Lanes(Lanes)
+    ) u_bank (
+        .clk         (clk),
+        .load_we     (eng.load_valid && (eng.load_bank == 1'(bank))),
+        .load_column (eng.load_column),
+        .load_group  (eng.load_group),
+        .load_llr    (eng.load_llr),
+        .write_groups((eng.decode_bank == 1'(bank)) ? write_groups : '0),
+        .write_column(write_tag_4.column),
+        .write_data  (write_app),
+        .read_enable (eng.rd_valid && (eng.decode_bank == 1'(bank))),
+        .read_column (eng.rd_column),
+        .read_data   (bank_read_data[bank])
+    );
+  end
+
+  // READ PIPELINE
+  read_tag_t read_tag_1;
+  read_tag_t read_tag_2;
+  read_tag_t read_tag_3;
+  logic [ShiftWidth-1:0] read_near_1;
+  logic [ShiftWidth-1:0] read_far_1;
+  logic [ShiftWidth-1:0] read_limit_1;
+  logic read_bank_1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_tag_1.valid <= 1'b0;
+      read_tag_2.valid <= 1'b0;
+      read_tag_3.valid <= 1'b0;
+    end else begin
+      read_tag_1.valid <= eng.rd_valid;
+      read_tag_2.valid <= read_tag_1.valid;
+      read_tag_3.valid <= read_tag_2.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_tag_1.readout <= eng.rd_readout;
+    read_tag_1.slot    <= eng.rd_slot;
+    read_tag_1.index   <= eng.rd_index;
+    read_tag_1.row     <= eng.rd_row;
+    read_tag_1.first   <= eng.rd_first;
+    read_tag_1.last    <= eng.rd_last;
+    read_tag_1.fresh   <= eng.rd_fresh;
+    read_near_1        <= eng.rd_shift;
+    read_far_1         <= eng.rd_shift + wrap_offset;
+    read_limit_1       <= ShiftWidth'(eng.z) - eng.rd_shift;
+    read_bank_1        <= eng.decode_bank;
+    read_tag_2[$bits(read_tag_t)-2:0] <= read_tag_1[$bits(read_tag_t)-2:0];
+    read_tag_3[$bits(read_tag_t)-2:0] <= read_tag_2[$bits(read_tag_t)-2:0];
+  end
+
+  app_t [Lanes-1:0] read_app;
+  app_t [Lanes-1:0] rotated_app;
+
+  assign read_app = bank_read_data[read_bank_1];
+
+  sfec_ldcore_shifter #(
+      .Lanes(Lanes),
+      .Width(AppWidth)
+  ) u_read_shifter (
+      .clk       (clk),
+      .data_in   (read_app),
+      .pack      (eng.pack),
+      .shift_near(read_near_1),
+      .shift_far (read_far_1),
+      .limit     (read_limit_1),
+      .data_out  (rotated_app)
+  );
+
+  // HARD DECISIONS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      eng.hd_valid <= 1'b0;
+    end else begin
+      eng.hd_valid <= read_tag_1.valid && read_tag_1.readout;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      eng.hd[lane] <= read_app[lane][AppWidth-1];
+    end
+  end
+
+  // CHECK-NODE STORE
+  logic                              cn_we;
+  logic [RowAddrWidth-1:0]           cn_waddr;
+  cn_record_t [Lanes-1:0]            cn_wdata;
+  cn_record_t [Lanes-1:0]            cn_rdata;
+  logic                              cn_re;
+
+  // Read once per layer; the RAM output holds for the rest of the layer.
+  assign cn_re = read_tag_2.valid && !read_tag_2.readout && read_tag_2.first && !read_tag_2.fresh;
+
+  sfec_ram_1r1w #(
+      .Width($bits(cn_record_t) * Lanes),
+      .Depth(MaxRows)
+  ) u_cn_store (
+      .clk  (clk),
+      .we   (cn_we),
+      .waddr(cn_waddr),
+      .wdata(cn_wdata),
+      .re   (cn_re),
+      .raddr(RowAddrWidth'(read_tag_2.row)),
+      .rdata(cn_rdata)
+  );
+
+  // CHECK-NODE UNITS
+  logic                   q_we;
+  logic [QAddrWidth-1:0]  q_waddr;
+  q_entry_t [Lanes-1:0]   q_wdata;
+  logic                   final_valid;
+  logic [SlotWidth-1:0]   final_slot;
+  cn_final_t [Lanes-1:0]  final_data;
+
+  sfec_ldcore_cnu #(
+      .Lanes(Lanes)
+  ) u_cnu (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .valid      (read_tag_3.valid && !read_tag_3.readout),
+      .slot       (read_tag_3.slot),
+      .index      (read_tag_3.index),
+      .row        (read_tag_3.row),
+      .first      (read_tag_3.first),
+      .last       (read_tag_3.last),
+      .fresh      (read_tag_3.fresh),
+      .app        (rotated_app),
+      .record     (cn_rdata),
+      .q_we       (q_we),
+      .q_addr     (q_waddr),
+      .q_data     (q_wdata),
+      .cn_we      (cn_we),
+      .cn_addr    (cn_waddr),
+      .cn_data    (cn_wdata),
+      .final_valid(final_valid),
+      .final_slot (final_slot),
+      .final_data (final_data)
+  );
+
+  // Q BUFFER
+  q_entry_t [Lanes-1:0] q_rdata;
+
+  sfec_ram_1r1w #(
+      .Width($bits(q_entry_t) * Lanes),
+      .Depth(NumSlots * MaxDegree)
+  ) u_q_buffer (
+      .clk  (clk),
+      .we   (q_we),
+      .waddr(q_waddr),
+      .wdata(q_wdata),
+      .re   (eng.wr_valid),
+      .raddr(QAddrWidth'(eng.wr_slot) * QAddrWidth'(MaxDegree) + QAddrWidth'(eng.wr_index)),
+      .rdata(q_rdata)
+  );
+
+  // WRITE PIPELINE
+  write_tag_t write_tag_1;
+  write_tag_t write_tag_2;
+  write_tag_t write_tag_3;
+  logic [ShiftWidth-1:0] write_near_1;
+  logic [ShiftWidth-1:0] write_far_1;
+  logic [ShiftWidth-1:0] write_limit_1;
+  logic [ShiftWidth-1:0] write_near_2;
+  logic [ShiftWidth-1:0] write_far_2;
+  logic [ShiftWidth-1:0] write_limit_2;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_tag_1.valid <= 1'b0;
+      write_tag_2.valid <= 1'b0;
+      write_tag_3.valid <= 1'b0;
+      write_tag_4.valid <= 1'b0;
+    end else begin
+      write_tag_1.valid <= eng.wr_valid;
+      write_tag_2.valid <= write_tag_1.valid;
+      write_tag_3.valid <= write_tag_2.valid;
+      write_tag_4.valid <= write_tag_3.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    write_tag_1.column   <= eng.wr_column;
+    write_tag_1.slot     <= eng.wr_slot;
+    write_tag_1.index    <= eng.wr_index;
+    write_tag_1.first    <= eng.wr_first;
+    write_tag_1.last     <= eng.wr_last;
+    write_tag_1.segments <= eng.wr_segments;
+    write_near_1         <= eng.wr_shift;
+    write_far_1          <= eng.wr_shift + wrap_offset;
+    write_limit_1        <= ShiftWidth'(eng.z) - eng.wr_shift;
+    write_near_2         <= write_near_1;
+    write_far_2          <= write_far_1;
+    write_limit_2        <= write_limit_1;
+    write_tag_2[$bits(write_tag_t)-2:0] <= write_tag_1[$bits(write_tag_t)-2:0];
+    write_tag_3[$bits(write_tag_t)-2:0] <= write_tag_2[$bits(write_tag_t)-2:0];
+    write_tag_4[$bits(write_tag_t)-2:0] <= write_tag_3[$bits(write_tag_t)-2:0];
+  end
+
+  app_t [Lanes-1:0] update_app;
+
+  sfec_ldcore_update #(
+      .Lanes(Lanes)
+  ) u_update (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .z          (eng.z),
+      .pack       (eng.pack),
+      .final_valid(final_valid),
+      .final_slot (final_slot),
+      .final_data (final_data),
+      .valid      (write_tag_1.valid),
+      .slot       (write_tag_1.slot),
+      .index      (write_tag_1.index),
+      .first      (write_tag_1.first),
+      .last       (write_tag_1.last),
+      .q_entry    (q_rdata),
+      .app        (update_app),
+      .et_valid   (eng.et_valid),
+      .et_ok      (eng.et_ok)
+  );
+
+  sfec_ldcore_shifter #(
+      .Lanes(Lanes),
+      .Width(AppWidth)
+  ) u_write_shifter (
+      .clk       (clk),
+      .data_in   (update_app),
+      .pack      (eng.pack),
+      .shift_near(write_near_2),
+      .shift_far (write_far_2),
+      .limit     (write_limit_2),
+      .data_out  (write_app)
+  );
+
+  // SEGMENT WRITE ENABLES
+  always_comb begin
+    for (int unsigned group = 0; group < Groups; group++) begin
+      int unsigned segment;
+      case (eng.pack)
+        PACK_TWO: segment = (group * GroupLanes) / (Lanes / 2);
+        PACK_FOUR: segment = (group * GroupLanes) / (Lanes / 4);
+        default: segment = 0;
+      endcase
+      write_groups[group] = write_tag_4.valid && write_tag_4.segments[segment];
+    end
+  end
+
+endmodule

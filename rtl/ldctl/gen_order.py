@@ -1,0 +1,138 @@
+#!/usr/bin/env python3
+"""Writes sfec_order_pkg.sv, the circulant read and write order of every base-graph row."""
+
+import argparse
+import random
+
+import numpy as np
+from py3gpp.nrLDPCEncode import _load_basegraph
+
+MAX_DEGREE = 19
+READ_TO_WRITE = 5  # decision cycles from a layer's last read to its first write
+WRITE_TO_READ = 5  # decision cycles from a write to a read of the same column
+SLOTS = 3
+
+
+def base_graph_rows(bg):
+    matrix = _load_basegraph(0, bg)
+    return [[c for c in range(matrix.shape[1]) if matrix[r, c] >= 0] for r in range(matrix.shape[0])]
+
+
+def schedule_cycles(rows, reads, writes, num_rows, iterations):
+    """Cycle model of the engine scheduler: returns the decision cycle of the last write."""
+    visible = {}
+    slot_free = [0] * SLOTS
+    read_time = 0
+    write_time = -1
+    layer = 0
+    for _ in range(iterations):
+        for row in range(num_rows):
+            slot = layer % SLOTS
+            read_time = max(read_time, slot_free[slot])
+            for column in reads[row]:
+                read_time = max(read_time, visible.get(column, 0))
+                visible[column] = 1 << 40
+                read_time += 1
+            write_time = max(write_time + 1, read_time - 1 + READ_TO_WRITE)
+            for column in writes[row]:
+                visible[column] = write_time + WRITE_TO_READ
+                write_time += 1
+            slot_free[slot] = write_time
+            layer += 1
+    return write_time
+
+
+def initial_order(rows):
+    reads, writes = [], []
+    for m, columns in enumerate(rows):
+        previous = set(rows[m - 1]) if m > 0 else set()
+        following = set(rows[m + 1]) if m + 1 < len(rows) else set()
+        after = set(rows[m + 2]) if m + 2 < len(rows) else set()
+        if m > 0:
+            shared = [c for c in writes[m - 1] if c in columns]
+        else:
+            shared = []
+        read = [c for c in columns if c not in previous] + shared
+        write = ([c for c in read if c in following] +
+                 [c for c in read if c not in following and c in after] +
+                 [c for c in read if c not in following and c not in after])
+        reads.append(read)
+        writes.append(write)
+    return reads, writes
+
+
+def cost(rows, reads, writes, targets):
+    return sum(weight * schedule_cycles(rows, reads, writes, num_rows, iterations)
+               for num_rows, iterations, weight in targets)
+
+
+def improve(rows, reads, writes, targets, rounds, seed):
+    generator = random.Random(seed)
+    best = cost(rows, reads, writes, targets)
+    searched_rows = max(num_rows for num_rows, _, _ in targets)
+    for _ in range(rounds):
+        row = generator.randrange(searched_rows)
+        order = generator.choice((reads, writes))
+        first, second = generator.sample(range(len(rows[row])), 2)
+        order[row][first], order[row][second] = order[row][second], order[row][first]
+        trial = cost(rows, reads, writes, targets)
+        if trial <= best:
+            best = trial
+        else:
+            order[row][first], order[row][second] = order[row][second], order[row][first]
+    return best
+
+
+def emit_table(name, width, entries, comment):
+    lines = [f"  // {comment}", f"  localparam logic [{len(entries) - 1}:0][{MAX_DEGREE - 1}:0][{width - 1}:0] {name} = {{"]
+    body = []
+    for row in reversed(range(len(entries))):
+        padded = list(entries[row]) + [0] * (MAX_DEGREE - len(entries[row]))
+        values = ", ".join(f"{width}'d{v}" for v in reversed(padded))
+        body.append(f"      {{{values}}}")
+    lines.append(",\n".join(body))
+    lines.append("  };")
+    return "\n".join(lines)
+
+
+def emit_degrees(name, rows):
+    values = ", ".join(f"5'd{len(r)}" for r in reversed(rows))
+    return f"  localparam logic [{len(rows) - 1}:0][4:0] {name} = {{{values}}};"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("output")
+    parser.add_argument("--rounds", type=int, default=3000)
+    args = parser.parse_args()
+
+    sections = []
+    report = []
+    for bg, prefix, targets in ((1, "Bg1", [(5, 8, 4), (4, 8, 1), (8, 4, 1), (46, 2, 1)]),
+                                (2, "Bg2", [(4, 8, 1), (8, 4, 1), (42, 2, 1)])):
+        rows = base_graph_rows(bg)
+        reads, writes = initial_order(rows)
+        start = [schedule_cycles(rows, reads, writes, n, i) for n, i, _ in targets]
+        improve(rows, reads, writes, targets, args.rounds, seed=bg)
+        end = [schedule_cycles(rows, reads, writes, n, i) for n, i, _ in targets]
+        report.append(f"BG{bg} rows/iterations {[(n, i) for n, i, _ in targets]}: {start} -> {end}")
+        write_position = []
+        for read, write in zip(reads, writes):
+            write_position.append([write.index(c) for c in read])
+        sections.append(emit_degrees(f"{prefix}Degree", rows))
+        sections.append(emit_table(f"{prefix}ReadColumn", 7, reads,
+                                   "column of each read position"))
+        sections.append(emit_table(f"{prefix}WritePosition", 5, write_position,
+                                   "write position of each read position"))
+
+    text = ["// Circulant read and write order of every base-graph row, generated by gen_order.py.",
+            "package sfec_order_pkg;", ""]
+    text.append("\n\n".join(sections))
+    text += ["", "endpackage", ""]
+    with open(args.output, "w", encoding="ascii") as handle:
+        handle.write("\n".join(text))
+    print("\n".join(report))
+
+
+if __name__ == "__main__":
+    main()
