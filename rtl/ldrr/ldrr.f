@@ -1,6 +1,5 @@
 rtl/ldrr/sfec_ldrr_pkg.sv
 rtl/ldrr/sfec_ldrr_fetch.sv
-rtl/ldrr/sfec_ldrr_beat_buffer.sv
 rtl/ldrr/sfec_ldrr_setup.sv
 rtl/ldrr/sfec_ldrr_align.sv
 rtl/ldrr/sfec_ldrr_transpose.sv
@@ -9,3 +8,4 @@ rtl/ldrr/sfec_ldrr_accum.sv
 rtl/ldrr/sfec_ldrr_store.sv
 rtl/ldrr/sfec_ldrr_readout.sv
 rtl/ldrr/sfec_ldrr.sv
+rtl/ldrr/sfec_ldrr_chk.sv

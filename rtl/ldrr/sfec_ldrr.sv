@@ -7,14 +7,17 @@ module sfec_ldrr
 ) (
     input logic                 clk,
     input logic                 rst_n,
-    sfec_cb_if.sink             cb,
-    sfec_dma_rd_if.client       llr_rd,
-    sfec_llr_if.source          llr_out,
-    sfec_evt_if.source          evt
+          sfec_cb_if.sink       cb,
+          sfec_dma_rd_if.client llr_rd,
+          sfec_llr_if.source    llr_out,
+          sfec_evt_if.source    evt
 );
 
   localparam int unsigned JobQueueDepth = 4;
   localparam int unsigned RecordQueueDepth = 32;
+  localparam int unsigned JobCountWidth = $clog2(JobQueueDepth + 1);
+  localparam int unsigned RecordCountWidth = $clog2(RecordQueueDepth + 1);
+  localparam int unsigned BufferCountWidth = $clog2(BufferBeats + 4);
 
   // BURST ISSUE
   logic         job_valid;
@@ -48,25 +51,37 @@ module sfec_ldrr
       .beat_release(beat_valid && beat_ready)
   );
 
-  sfec_ldrr_beat_buffer #(
+  // Bursts are issued against credits for this buffer, so it always has room
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                        beat_room;
+  logic [BufferCountWidth-1:0] beat_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  sfec_ram_fifo #(
       .Width($bits(ldrr_beat_t)),
       .Depth(BufferBeats)
   ) u_beats (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (beat_in_valid),
+      .in_ready (beat_room),
       .in_data  (beat_in),
       .out_valid(beat_valid),
       .out_ready(beat_ready),
-      .out_data (beat)
+      .out_data (beat),
+      .count    (beat_count)
   );
 
-  logic         record_valid;
-  logic         record_ready;
-  ldrr_record_t record;
+  logic                                record_valid;
+  logic                                record_ready;
+  ldrr_record_t                        record;
 
-  // Occupancy is not needed here
-  /* verilator lint_off PINCONNECTEMPTY */
+  // Both queues hold back their writers through in_ready alone
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [RecordCountWidth-1:0] record_count;
+  logic         [   JobCountWidth-1:0] job_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   sfec_fifo #(
       .Width($bits(ldrr_record_t)),
       .Depth(RecordQueueDepth)
@@ -79,9 +94,8 @@ module sfec_ldrr
       .out_valid(record_valid),
       .out_ready(record_ready),
       .out_data (record),
-      .count    ()
+      .count    (record_count)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // BLOCK SET-UP
   logic      queued_valid;
@@ -91,8 +105,6 @@ module sfec_ldrr
   logic      ctx_ready;
   ldrr_ctx_t ctx;
 
-  // Occupancy is not needed here
-  /* verilator lint_off PINCONNECTEMPTY */
   sfec_fifo #(
       .Width($bits(ldrr_job_t)),
       .Depth(JobQueueDepth)
@@ -105,9 +117,8 @@ module sfec_ldrr
       .out_valid(queued_valid),
       .out_ready(queued_ready),
       .out_data (queued_job),
-      .count    ()
+      .count    (job_count)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   sfec_ldrr_setup u_setup (
       .clk      (clk),
@@ -122,21 +133,21 @@ module sfec_ldrr
 
   // HALF CONTROL
   // A half is busy from the start of its block's accumulation to the end of its read-out.
-  logic                stream_idle_q;
-  logic                acc_half_q;
-  logic [1:0]          busy_q;
-  logic [1:0]          filled_q;
-  cb_cmd_t [1:0]       half_cmd_q;
-  logic                job_error_q;
-  logic                stream_start;
-  logic                walk_done;
-  logic                read_error;
-  logic                filled;
-  logic                filled_half;
-  logic                readout_start;
-  logic                readout_half;
-  logic                released;
-  logic                released_half;
+  logic          stream_idle_q;
+  logic          acc_half_q;
+  logic    [1:0] busy_q;
+  logic    [1:0] filled_q;
+  cb_cmd_t [1:0] half_cmd_q;
+  logic          job_error_q;
+  logic          stream_start;
+  logic          walk_done;
+  logic          read_error;
+  logic          filled;
+  logic          filled_half;
+  logic          readout_start;
+  logic          readout_half;
+  logic          released;
+  logic          released_half;
 
   assign stream_start = ctx_valid && stream_idle_q && !busy_q[acc_half_q];
   assign ctx_ready = stream_start;
@@ -187,13 +198,13 @@ module sfec_ldrr
   end
 
   // STREAM
-  logic   chunk_valid;
-  logic   chunk_ready;
-  chunk_t chunk;
-  logic   chunk_last;
-  logic      run_valid;
-  logic      run_ready;
-  ldrr_run_t run;
+  logic        chunk_valid;
+  logic        chunk_ready;
+  chunk_t      chunk;
+  logic        chunk_last;
+  logic        run_valid;
+  logic        run_ready;
+  ldrr_run_t   run;
   logic        piece_valid;
   ldrr_piece_t piece;
 
@@ -253,19 +264,19 @@ module sfec_ldrr
 
   // ACCUMULATION
   logic                            acc_read_half;
-  logic   [               1:0]     acc_re;
+  logic   [1:0]                    acc_re;
   logic   [1:0][BankAddrWidth-1:0] acc_raddr;
-  logic   [               1:0]     acc_written;
-  lanes_t [               1:0]     acc_rdata;
+  logic   [1:0]                    acc_written;
+  lanes_t [1:0]                    acc_rdata;
   logic                            acc_write_half;
-  logic   [               1:0]     acc_we;
+  logic   [1:0]                    acc_we;
   logic   [1:0][BankAddrWidth-1:0] acc_waddr;
-  lanes_t [               1:0]     acc_wdata;
+  lanes_t [1:0]                    acc_wdata;
   logic                            out_half;
-  logic   [               1:0]     out_re;
+  logic   [1:0]                    out_re;
   logic   [1:0][BankAddrWidth-1:0] out_raddr;
-  logic   [               1:0]     out_written;
-  lanes_t [               1:0]     out_rdata;
+  logic   [1:0]                    out_written;
+  lanes_t [1:0]                    out_rdata;
 
   sfec_ldrr_accum u_accum (
       .clk             (clk),

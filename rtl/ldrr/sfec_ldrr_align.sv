@@ -27,34 +27,36 @@ module sfec_ldrr_align
     output logic read_error
 );
 
-  logic                       active_q;
-  logic [ BeatCountWidth-1:0] beats_left_q;
-  logic [ChunkCountWidth-1:0] chunks_left_q;
-  logic [  BeatBytesLog2-1:0] offset_q;
-  logic                       record_open_q;
-  logic                       record_skipped_q;
-  logic [  BurstLenWidth-1:0] record_left_q;  // beats after the current one
-  logic                       have_previous_q;
-  chunk_t                     previous_q;
-  logic                       chunk_valid_q;
-  chunk_t                     chunk_q;
-  logic                       chunk_last_q;
+  localparam logic [ChunkCountWidth-1:0] LastChunk = 1;
+
+  logic                         active_q;
+  logic   [ BeatCountWidth-1:0] beats_left_q;
+  logic   [ChunkCountWidth-1:0] chunks_left_q;
+  logic   [  BeatBytesLog2-1:0] offset_q;
+  logic                         record_open_q;
+  logic                         record_skipped_q;
+  logic   [  BurstLenWidth-1:0] record_left_q;  // beats after the current one
+  logic                         have_previous_q;
+  chunk_t                       previous_q;
+  logic                         chunk_valid_q;
+  chunk_t                       chunk_q;
+  logic                         chunk_last_q;
 
   // BEAT SOURCE
   // Beats of a skipped burst never return and read as zero.
-  logic   skipped;
-  logic   source_valid;
-  chunk_t source_data;
-  logic   output_free;
-  logic   makes_chunk;
-  logic   consume;
-  logic   flush;
-  logic   emit;
+  logic                         skipped;
+  logic                         source_valid;
+  chunk_t                       source_data;
+  logic                         output_free;
+  logic                         makes_chunk;
+  logic                         consume;
+  logic                         flush;
+  logic                         emit;
 
   assign skipped = record_open_q ? record_skipped_q : record.skipped;
   assign source_valid = active_q && (beats_left_q != '0) && (record_open_q || record_valid) &&
                         (skipped || beat_valid);
-  assign source_data = skipped ? '0 : beat.data;
+  assign source_data = skipped ? chunk_t'('0) : beat.data;
   assign output_free = !chunk_valid_q || chunk_ready;
   assign makes_chunk = (offset_q == '0) || have_previous_q;
   assign consume = source_valid && (output_free || !makes_chunk);
@@ -66,10 +68,12 @@ module sfec_ldrr_align
   assign read_error = consume && !skipped && beat.error;
 
   // CHUNK
-  logic [2*BeatBytes-1:0][LlrWidth-1:0] window;
-  chunk_t                               next_chunk;
+  typedef logic [2*BeatBytes-1:0][LlrWidth-1:0] window_t;
 
-  assign window = flush ? {chunk_t'('0), previous_q} : {source_data, previous_q};
+  window_t window;
+  chunk_t  next_chunk;
+
+  assign window = window_t'({flush ? chunk_t'('0) : source_data, previous_q});
 
   always_comb begin
     if (offset_q == '0) begin
@@ -101,7 +105,7 @@ module sfec_ldrr_align
         offset_q <= start_offset;
         have_previous_q <= 1'b0;
       end else begin
-        if (emit && chunks_left_q == ChunkCountWidth'(1)) begin
+        if (emit && chunks_left_q == LastChunk) begin
           active_q <= 1'b0;
         end
         if (consume) begin
@@ -142,7 +146,7 @@ module sfec_ldrr_align
   always_ff @(posedge clk) begin
     if (emit) begin
       chunk_q <= next_chunk;
-      chunk_last_q <= (chunks_left_q == ChunkCountWidth'(1));
+      chunk_last_q <= (chunks_left_q == LastChunk);
     end
   end
 

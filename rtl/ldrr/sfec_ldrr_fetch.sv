@@ -10,9 +10,9 @@ module sfec_ldrr_fetch
     input logic clk,
     input logic rst_n,
 
-    sfec_cb_if.sink          cb,
-    sfec_dma_rd_if.client    llr_rd,
-    sfec_evt_if.source       evt,
+    sfec_cb_if.sink       cb,
+    sfec_dma_rd_if.client llr_rd,
+    sfec_evt_if.source    evt,
 
     output logic      job_valid,
     input  logic      job_ready,
@@ -30,11 +30,11 @@ module sfec_ldrr_fetch
   // STATE
   logic                            active_q;
   job_tag_t                        burst_job_q;
-  logic       [        NumJobs-1:0] read_error_q;
-  logic       [    CreditWidth-1:0] reserved_q;
+  logic       [       NumJobs-1:0] read_error_q;
+  logic       [   CreditWidth-1:0] reserved_q;
   logic                            request_valid_q;
   beat_addr_t                      request_addr_q;
-  logic       [  BurstLenWidth-1:0] request_len_q;
+  logic       [ BurstLenWidth-1:0] request_len_q;
   logic                            beat_valid_q;
   ldrr_beat_t                      beat_q;
   logic                            event_valid_q;
@@ -43,7 +43,7 @@ module sfec_ldrr_fetch
   // COMMAND INTAKE
   logic                            accept;
   logic                            nodata;
-  logic       [ BeatCountWidth-1:0] block_beats;
+  logic       [BeatCountWidth-1:0] block_beats;
   beat_addr_t                      last_beat;
   logic                            split_in_ready;
 
@@ -69,24 +69,30 @@ module sfec_ldrr_fetch
   end
 
   always_ff @(posedge clk) begin
-    if (accept) begin
+    if (!rst_n) begin
+      burst_job_q <= '0;
+    end else if (accept) begin
       burst_job_q <= cb.cmd.job;
     end
   end
 
   // BURSTS
-  logic                     split_valid;
-  logic                     split_ready;
-  beat_addr_t               split_addr;
-  logic [BurstLenWidth-1:0] split_len;
-  logic                     skip_burst;
-  logic                     credit_ok;
-  logic                     tag_in_ready;
-  logic                     load;
-  logic                     request_free;
+  // Blocks end by beat count, and the tag queue bounds the outstanding bursts by itself
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                  split_last;
+  logic       [$clog2(TagDepth + 1)-1:0] tag_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Blocks end by beat count, not by the last burst
-  /* verilator lint_off PINCONNECTEMPTY */
+  logic                                  split_valid;
+  logic                                  split_ready;
+  beat_addr_t                            split_addr;
+  logic       [       BurstLenWidth-1:0] split_len;
+  logic                                  skip_burst;
+  logic                                  credit_ok;
+  logic                                  tag_in_ready;
+  logic                                  load;
+  logic                                  request_free;
+
   sfec_burst_split u_split (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -98,9 +104,8 @@ module sfec_ldrr_fetch
       .out_ready(split_ready),
       .out_addr (split_addr),
       .out_len  (split_len),
-      .out_last ()
+      .out_last (split_last)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // The skip decision is taken when a burst is loaded, so a request already offered stays
   // valid until the DMA takes it.
@@ -133,8 +138,8 @@ module sfec_ldrr_fetch
   end
 
   assign llr_rd.req_valid = request_valid_q;
-  assign llr_rd.req_addr = request_addr_q;
-  assign llr_rd.req_len = request_len_q;
+  assign llr_rd.req_addr  = request_addr_q;
+  assign llr_rd.req_len   = request_len_q;
 
   // CREDITS
   always_ff @(posedge clk) begin
@@ -154,8 +159,6 @@ module sfec_ldrr_fetch
 
   assign response = llr_rd.rsp_valid && llr_rd.rsp_ready;
 
-  // Occupancy is not needed here
-  /* verilator lint_off PINCONNECTEMPTY */
   sfec_fifo #(
       .Width(JobTagWidth),
       .Depth(TagDepth)
@@ -168,9 +171,8 @@ module sfec_ldrr_fetch
       .out_valid(tag_valid),
       .out_ready(response && llr_rd.rsp_last),
       .out_data (tag_job),
-      .count    ()
+      .count    (tag_count)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // RESPONSES
   assign llr_rd.rsp_ready = active_q;

@@ -43,17 +43,17 @@ package sfec_ldrr_pkg;
 
   // Per-block set-up for the stream side
   typedef struct packed {
-    cb_cmd_t                               cmd;
-    logic                                  nodata;
-    logic [CodedBitsWidth-1:0]             row_length;  // E / Qm symbols
-    logic [MaxQm-1:0][PosWidth-1:0]        start;       // position of e-index i * E / Qm
-    logic [PosWidth-1:0]                   filler_start;
-    logic [PosWidth-1:0]                   filler_end;
-    logic                                  has_fillers;
-    logic [PosWidth-1:0]                   wrap_target;
-    logic [BeatCountWidth-1:0]             beats;
-    logic [ChunkCountWidth-1:0]            chunks;
-    logic [BeatBytesLog2-1:0]              offset;
+    cb_cmd_t                        cmd;
+    logic                           nodata;
+    logic [CodedBitsWidth-1:0]      row_length;    // E / Qm symbols
+    logic [MaxQm-1:0][PosWidth-1:0] start;         // position of e-index i * E / Qm
+    logic [PosWidth-1:0]            filler_start;
+    logic [PosWidth-1:0]            filler_end;
+    logic                           has_fillers;
+    logic [PosWidth-1:0]            wrap_target;
+    logic [BeatCountWidth-1:0]      beats;
+    logic [ChunkCountWidth-1:0]     chunks;
+    logic [BeatBytesLog2-1:0]       offset;
   } ldrr_ctx_t;
 
   // 32 consecutive e-indices of one interleaver row
@@ -73,24 +73,29 @@ package sfec_ldrr_pkg;
     lanes_t                    data;
   } ldrr_piece_t;
 
+  typedef logic [LlrWidth-1:0] llr_bits_t;
+
+  localparam llr_bits_t LlrPositive = llr_bits_t'(LlrMax);
+  localparam llr_bits_t LlrNegative = llr_bits_t'(-LlrMax);
+
   // Saturating sum of two 6-bit LLRs
-  function automatic llr_t sat_add(llr_t a, llr_t b);
+  function automatic llr_bits_t sat_add(llr_bits_t a, llr_bits_t b);
     logic signed [LlrWidth:0] sum;
-    sum = {a[LlrWidth-1], a} + {b[LlrWidth-1], b};
-    if (sum > (LlrWidth + 1)'(LlrMax)) begin
-      return llr_t'(LlrMax);
-    end else if (sum < -(LlrWidth + 1)'(LlrMax)) begin
-      return llr_t'(-LlrMax);
+    sum = $signed({a[LlrWidth-1], a}) + $signed({b[LlrWidth-1], b});
+    if (sum > $signed((LlrWidth + 1)'(LlrMax))) begin
+      return LlrPositive;
+    end else if (sum < $signed(-(LlrWidth + 1)'(LlrMax))) begin
+      return LlrNegative;
     end
-    return sum[LlrWidth-1:0];
+    return $unsigned(sum[LlrWidth-1:0]);
   endfunction
 
   // Channel byte clamped to 6 bits
-  function automatic llr_t clamp_llr(logic signed [ChannelLlrWidth-1:0] value);
-    if (value > ChannelLlrWidth'(LlrMax)) begin
-      return llr_t'(LlrMax);
-    end else if (value < -ChannelLlrWidth'(LlrMax)) begin
-      return llr_t'(-LlrMax);
+  function automatic llr_bits_t clamp_llr(logic [ChannelLlrWidth-1:0] value);
+    if ($signed(value) > $signed(ChannelLlrWidth'(LlrMax))) begin
+      return LlrPositive;
+    end else if ($signed(value) < $signed(-ChannelLlrWidth'(LlrMax))) begin
+      return LlrNegative;
     end
     return value[LlrWidth-1:0];
   endfunction

@@ -14,10 +14,10 @@ module sfec_ldrr_readout
     output logic    released_half,
 
     output logic                            store_half,
-    output logic   [               1:0]     store_re,
+    output logic   [1:0]                    store_re,
     output logic   [1:0][BankAddrWidth-1:0] store_raddr,
-    input  logic   [               1:0]     store_written,
-    input  lanes_t [               1:0]     store_rdata,
+    input  logic   [1:0]                    store_written,
+    input  lanes_t [1:0]                    store_rdata,
 
     sfec_llr_if.source llr_out
 );
@@ -28,6 +28,9 @@ module sfec_ldrr_readout
   localparam int unsigned LaneLimitWidth = LaneCountWidth;
 
   typedef logic signed [BaseWidth-1:0] base_t;
+  typedef logic [2*WordLanes-1:0][LlrWidth-1:0] window_t;
+
+  localparam logic [ColumnWidth-1:0] PuncturedColumns = 2;
 
   typedef struct packed {
     logic                   sop;
@@ -46,17 +49,17 @@ module sfec_ldrr_readout
     end else if (difference > base_t'(WordLanes)) begin
       return LaneLimitWidth'(WordLanes);
     end
-    return LaneLimitWidth'(difference);
+    return LaneLimitWidth'($unsigned(difference));
   endfunction
 
   // BLOCK STATE
   logic                         read_half_q;
   logic                         block_half_q;
   logic                         active_q;
-  logic       [ColumnWidth-1:0] column_q;
-  logic       [ GroupWidth-1:0] group_q;
-  logic       [ColumnWidth-1:0] columns_last_q;
-  logic       [ GroupWidth-1:0] groups_last_q;
+  logic  [     ColumnWidth-1:0] column_q;
+  logic  [      GroupWidth-1:0] group_q;
+  logic  [     ColumnWidth-1:0] columns_last_q;
+  logic  [      GroupWidth-1:0] groups_last_q;
   base_t                        column_base_q;
   base_t                        base_q;
   base_t                        z_q;
@@ -66,10 +69,16 @@ module sfec_ldrr_readout
   logic                         cmd_ready;
 
   // OUTPUT QUEUE
-  logic                        r1_valid_q;
-  logic [OutputCountWidth-1:0] output_count;
-  logic                        issue;
-  logic                        issue_last;
+  logic                         r1_valid_q;
+  logic  [OutputCountWidth-1:0] output_count;
+  logic                         issue;
+  logic                         issue_last;
+  logic                         output_ready;  // checked, never low when a beat arrives
+
+  // The block start already waits for room in the command queue
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic  [                 1:0] command_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign issue = active_q &&
                  (output_count + OutputCountWidth'(r1_valid_q) < OutputCountWidth'(OutputDepth));
@@ -101,8 +110,7 @@ module sfec_ldrr_readout
       group_q <= '0;
       columns_last_q <= ColumnWidth'(block_cmd.base_graph ? Bg2InfoColumns : Bg1InfoColumns) +
                         ColumnWidth'(block_cmd.rows) - 1'b1;
-      groups_last_q <= GroupWidth'((block_cmd.z + ZWidth'(WordLanes - 1)) >> LaneIndexWidth) -
-                       1'b1;
+      groups_last_q <= GroupWidth'((block_cmd.z + ZWidth'(WordLanes - 1)) >> LaneIndexWidth) - 1'b1;
       column_base_q <= -base_t'({block_cmd.z, 1'b0});
       base_q <= -base_t'({block_cmd.z, 1'b0});
       z_q <= base_t'(block_cmd.z);
@@ -120,21 +128,21 @@ module sfec_ldrr_readout
         base_q <= column_base_q + z_q;
       end else begin
         group_q <= group_q + 1'b1;
-        base_q <= base_q + base_t'(WordLanes);
+        base_q  <= base_q + base_t'(WordLanes);
       end
     end
   end
 
   // R0: READ
-  logic                 punctured;
-  logic [WordWidth-1:0] word;
-  base_t                next_word_base;
-  logic                 first_read;
-  logic                 second_read;
-  logic [1:0][BankAddrWidth-1:0] read_address;
+  logic                                     punctured;
+  logic  [WordWidth-1:0]                    word;
+  base_t                                    next_word_base;
+  logic                                     first_read;
+  logic                                     second_read;
+  logic  [          1:0][BankAddrWidth-1:0] read_address;
 
-  assign punctured = (column_q < ColumnWidth'(2));
-  assign word = base_q[PosWidth-1:LaneIndexWidth];
+  assign punctured = (column_q < PuncturedColumns);
+  assign word = $unsigned(base_q[PosWidth-1:LaneIndexWidth]);
   assign next_word_base = base_t'({word, {LaneIndexWidth{1'b0}}}) + base_t'(WordLanes);
   assign first_read = issue && !punctured && (base_q < ncb_q);
   assign second_read = issue && !punctured && (next_word_base < ncb_q);
@@ -153,7 +161,7 @@ module sfec_ldrr_readout
     end
   end
 
-  assign store_half = block_half_q;
+  assign store_half  = block_half_q;
   assign store_raddr = read_address;
 
   // R1: SELECT
@@ -169,19 +177,18 @@ module sfec_ldrr_readout
   logic [LaneLimitWidth-1:0] r1_lanes_q;
   logic [LaneLimitWidth-1:0] r1_filler_start_q;
   logic [LaneLimitWidth-1:0] r1_filler_end_q;
-  logic [LaneLimitWidth-1:0] r1_ncb_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       r1_valid_q <= 1'b0;
-      r1_sop_q <= 1'b0;
-      r1_eop_q <= 1'b0;
-      r1_half_q <= 1'b0;
+      r1_sop_q   <= 1'b0;
+      r1_eop_q   <= 1'b0;
+      r1_half_q  <= 1'b0;
     end else begin
       r1_valid_q <= issue;
       if (issue) begin
-        r1_sop_q <= (column_q == '0) && (group_q == '0);
-        r1_eop_q <= issue_last;
+        r1_sop_q  <= (column_q == '0) && (group_q == '0);
+        r1_eop_q  <= issue_last;
         r1_half_q <= block_half_q;
       end
     end
@@ -193,24 +200,24 @@ module sfec_ldrr_readout
       r1_group_q <= group_q;
       r1_punctured_q <= punctured;
       r1_odd_q <= word[0];
-      r1_offset_q <= base_q[LaneIndexWidth-1:0];
+      r1_offset_q <= $unsigned(base_q[LaneIndexWidth-1:0]);
       r1_valid_word_q[0] <= first_read && (word[0] ? store_written[1] : store_written[0]);
       r1_valid_word_q[1] <= second_read && (word[0] ? store_written[0] : store_written[1]);
       r1_lanes_q <= lanes_below(z_q, base_t'({group_q, {LaneIndexWidth{1'b0}}}));
       r1_filler_start_q <= lanes_below(filler_start_q, base_q);
       r1_filler_end_q <= lanes_below(filler_end_q, base_q);
-      r1_ncb_q <= lanes_below(ncb_q, base_q);
     end
   end
 
-  lanes_t                              first_word;
-  lanes_t                              second_word;
-  logic   [2*WordLanes-1:0][LlrWidth-1:0] window;
-  lanes_t                              r1_llr;
+  lanes_t  first_word;
+  lanes_t  second_word;
+  window_t window;
+  lanes_t  r1_llr;
 
-  assign first_word = !r1_valid_word_q[0] ? '0 : r1_odd_q ? store_rdata[1] : store_rdata[0];
-  assign second_word = !r1_valid_word_q[1] ? '0 : r1_odd_q ? store_rdata[0] : store_rdata[1];
-  assign window = {second_word, first_word};
+  // Positions at or above Ncb are never written, so they read as zero like untouched words
+  assign first_word = !r1_valid_word_q[0] ? lanes_t'('0) : store_rdata[r1_odd_q];
+  assign second_word = !r1_valid_word_q[1] ? lanes_t'('0) : store_rdata[!r1_odd_q];
+  assign window = window_t'({second_word, first_word});
 
   always_comb begin
     for (int unsigned lane = 0; lane < WordLanes; lane++) begin
@@ -220,8 +227,6 @@ module sfec_ldrr_readout
         r1_llr[lane] = '0;
       end else if (index >= r1_filler_start_q && index < r1_filler_end_q) begin
         r1_llr[lane] = llr_t'(LlrMax);
-      end else if (index >= r1_ncb_q) begin
-        r1_llr[lane] = '0;
       end else begin
         r1_llr[lane] = window[lane+32'(r1_offset_q)];
       end
@@ -243,8 +248,6 @@ module sfec_ldrr_readout
   assign r1_beat.group = r1_group_q;
   assign r1_beat.llr = r1_llr;
 
-  // Beats are issued only with room, so the queue is never full
-  /* verilator lint_off PINCONNECTEMPTY */
   sfec_fifo #(
       .Width($bits(out_beat_t)),
       .Depth(OutputDepth)
@@ -252,17 +255,14 @@ module sfec_ldrr_readout
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (r1_valid_q),
-      .in_ready (),
+      .in_ready (output_ready),
       .in_data  (r1_beat),
       .out_valid(out_valid),
       .out_ready(llr_out.ready && cmd_valid),
       .out_data (out_beat),
       .count    (output_count)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
-  // Occupancy is not needed here
-  /* verilator lint_off PINCONNECTEMPTY */
   sfec_fifo #(
       .Width($bits(cb_cmd_t)),
       .Depth(2)
@@ -275,9 +275,8 @@ module sfec_ldrr_readout
       .out_valid(cmd_valid),
       .out_ready(llr_out.ready && out_valid && out_beat.eop),
       .out_data (llr_out.cmd),
-      .count    ()
+      .count    (command_count)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   assign llr_out.valid  = out_valid && cmd_valid;
   assign llr_out.sop    = out_beat.sop;

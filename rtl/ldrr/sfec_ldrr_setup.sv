@@ -27,24 +27,23 @@ module sfec_ldrr_setup
     SETUP_DONE
   } setup_state_e;
 
-  setup_state_e                            state_q;
-  ldrr_ctx_t                               ctx_q;
-  logic         [          PosWidth-1:0] fillers_q;
-  logic         [          PosWidth-1:0] buffer_length_q;  // non-filler positions below Ncb
-  logic         [          PosWidth-1:0] step_q;
-  logic         [          PosWidth-1:0] compressed_q;
-  logic         [     RowIndexWidth-1:0] row_q;
+  setup_state_e                      state_q;
+  ldrr_ctx_t                         ctx_q;
+  logic         [      PosWidth-1:0] fillers_q;
+  logic         [      PosWidth-1:0] buffer_length_q;  // non-filler positions below Ncb
+  logic         [      PosWidth-1:0] step_q;
+  logic         [      PosWidth-1:0] compressed_q;
+  logic         [ RowIndexWidth-1:0] row_q;
 
   // DIVIDER
-  logic                                  divide_start;
-  logic         [    CodedBitsWidth-1:0] divide_numerator;
-  logic         [          PosWidth-1:0] divide_denominator;
-  logic                                  divide_done;
-  logic         [    CodedBitsWidth-1:0] divide_quotient;
-  logic         [          PosWidth-1:0] divide_remainder;
+  logic                              divide_start;
+  logic                              divide_ready;  // checked, never low at a start
+  logic         [CodedBitsWidth-1:0] divide_numerator;
+  logic         [      PosWidth-1:0] divide_denominator;
+  logic                              divide_done;
+  logic         [CodedBitsWidth-1:0] divide_quotient;
+  logic         [      PosWidth-1:0] divide_remainder;
 
-  // The divider is started only from states that wait for it
-  /* verilator lint_off PINCONNECTEMPTY */
   sfec_divider #(
       .NumWidth(CodedBitsWidth),
       .DenWidth(PosWidth)
@@ -52,14 +51,13 @@ module sfec_ldrr_setup
       .clk        (clk),
       .rst_n      (rst_n),
       .start      (divide_start),
-      .ready      (),
+      .ready      (divide_ready),
       .numerator  (divide_numerator),
       .denominator(divide_denominator),
       .done       (divide_done),
       .quotient   (divide_quotient),
       .remainder  (divide_remainder)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   assign divide_start = (state_q == SETUP_PREPARE && !ctx_q.nodata && ctx_q.cmd.qm == 4'd6) ||
                         (state_q == SETUP_WRAP_CHECK &&
@@ -81,21 +79,21 @@ module sfec_ldrr_setup
   assign start_position = (compressed_q < ctx_q.filler_start) ? compressed_q :
                                                                 compressed_q + fillers_q;
 
-  // k0 never lies at or above Ncb; inside the filler range it moves to the first position after
+  // A k0 inside the filler range selects the first position after it
   assign k0_compressed = (ctx_q.cmd.k0 < ctx_q.filler_start) ? ctx_q.cmd.k0 :
                          (ctx_q.cmd.k0 < ctx_q.filler_end) ? ctx_q.filler_start :
                                                              ctx_q.cmd.k0 - fillers_q;
 
   // CONTROL
-  assign in_ready  = (state_q == SETUP_IDLE);
+  assign in_ready = (state_q == SETUP_IDLE);
   assign out_valid = (state_q == SETUP_DONE);
-  assign out_ctx   = ctx_q;
+  assign out_ctx = ctx_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q <= SETUP_IDLE;
     end else begin
-      unique case (state_q)
+      case (state_q)
         SETUP_IDLE: begin
           if (in_valid) begin
             state_q <= SETUP_PREPARE;
@@ -144,7 +142,7 @@ module sfec_ldrr_setup
 
   // DATAPATH
   always_ff @(posedge clk) begin
-    unique case (state_q)
+    case (state_q)
       SETUP_IDLE: begin
         if (in_valid) begin
           ctx_q.cmd <= in_job.cmd;
@@ -163,7 +161,7 @@ module sfec_ldrr_setup
         buffer_length_q <= ctx_q.cmd.ncb - fillers_q;
         ctx_q.wrap_target <= (ctx_q.has_fillers && ctx_q.filler_start == '0) ?
             ctx_q.filler_end : '0;
-        unique case (ctx_q.cmd.qm)
+        case (ctx_q.cmd.qm)
           4'd2: ctx_q.row_length <= ctx_q.cmd.e >> 1;
           4'd4: ctx_q.row_length <= ctx_q.cmd.e >> 2;
           4'd8: ctx_q.row_length <= ctx_q.cmd.e >> 3;
@@ -190,6 +188,7 @@ module sfec_ldrr_setup
         compressed_q <= next_compressed;
         row_q <= row_q + 1'b1;
       end
+      SETUP_DONE: ;
       default: ;
     endcase
   end

@@ -10,22 +10,22 @@ module sfec_ldrr_store
     input logic clear_half,
 
     // ACCUMULATION PORT
-    input  logic                          acc_read_half,
-    input  logic   [               1:0]   acc_re,
+    input  logic                            acc_read_half,
+    input  logic   [1:0]                    acc_re,
     input  logic   [1:0][BankAddrWidth-1:0] acc_raddr,
-    output logic   [               1:0]   acc_written,
-    output lanes_t [               1:0]   acc_rdata,
-    input  logic                          acc_write_half,
-    input  logic   [               1:0]   acc_we,
+    output logic   [1:0]                    acc_written,
+    output lanes_t [1:0]                    acc_rdata,
+    input  logic                            acc_write_half,
+    input  logic   [1:0]                    acc_we,
     input  logic   [1:0][BankAddrWidth-1:0] acc_waddr,
-    input  lanes_t [               1:0]   acc_wdata,
+    input  lanes_t [1:0]                    acc_wdata,
 
     // READ-OUT PORT
-    input  logic                          out_half,
-    input  logic   [               1:0]   out_re,
+    input  logic                            out_half,
+    input  logic   [1:0]                    out_re,
     input  logic   [1:0][BankAddrWidth-1:0] out_raddr,
-    output logic   [               1:0]   out_written,
-    output lanes_t [               1:0]   out_rdata
+    output logic   [1:0]                    out_written,
+    output lanes_t [1:0]                    out_rdata
 );
 
   localparam int unsigned WordBits = WordLanes * LlrWidth;
@@ -41,9 +41,9 @@ module sfec_ldrr_store
     end else begin
       for (int unsigned half = 0; half < 2; half++) begin
         for (int unsigned bank = 0; bank < 2; bank++) begin
-          if (clear && clear_half == 1'(half)) begin
+          if (clear && clear_half == (half != 0)) begin
             written_q[half][bank] <= '0;
-          end else if (acc_we[bank] && acc_write_half == 1'(half)) begin
+          end else if (acc_we[bank] && acc_write_half == (half != 0)) begin
             written_q[half][bank][acc_waddr[bank]] <= 1'b1;
           end
         end
@@ -57,9 +57,9 @@ module sfec_ldrr_store
   end
 
   // BANKS
-  logic                acc_read_half_q;
-  logic                out_half_q;
-  lanes_t [1:0][1:0]   bank_rdata;
+  logic              acc_read_half_q;
+  logic              out_half_q;
+  lanes_t [1:0][1:0] bank_rdata;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -82,19 +82,19 @@ module sfec_ldrr_store
       logic [BankAddrWidth-1:0] read_address;
       logic [     WordBits-1:0] read_data;
 
-      assign acc_read = acc_re[bank] && (acc_read_half == 1'(half));
-      assign out_read = out_re[bank] && (out_half == 1'(half));
+      assign acc_read = acc_re[bank] && (acc_read_half == (half != 0));
+      assign out_read = out_re[bank] && (out_half == (half != 0));
       assign read_address = acc_read ? acc_raddr[bank] : out_raddr[bank];
-      assign bank_rdata[half][bank] = read_data;
+      assign bank_rdata[half][bank] = lanes_t'(read_data);
 
       sfec_ram_1r1w #(
           .Width(WordBits),
           .Depth(BankWords)
       ) u_ram (
           .clk  (clk),
-          .we   (acc_we[bank] && (acc_write_half == 1'(half))),
+          .we   (acc_we[bank] && (acc_write_half == (half != 0))),
           .waddr(acc_waddr[bank]),
-          .wdata(acc_wdata[bank]),
+          .wdata(WordBits'(acc_wdata[bank])),
           .re   (acc_read || out_read),
           .raddr(read_address),
           .rdata(read_data)

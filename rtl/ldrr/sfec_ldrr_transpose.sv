@@ -25,22 +25,22 @@ module sfec_ldrr_transpose
 
   typedef logic [GroupBytes-1:0][LlrWidth-1:0] group_buffer_t;
 
-  logic                                active_q;
-  logic          [                3:0] qm_q;
-  group_buffer_t [                1:0] buffer_q;
-  logic          [                1:0] full_q;
-  logic                                fill_select_q;
-  logic          [ FillChunkWidth-1:0] fill_chunk_q;
-  logic                                emit_select_q;
-  logic          [  RowIndexWidth-1:0] emit_run_q;
-  logic          [ CodedBitsWidth-1:0] group_left_q;  // symbols from the emitted group on
-  logic                                run_valid_q;
-  ldrr_run_t                           run_q;
+  logic                               active_q;
+  logic          [               3:0] qm_q;
+  group_buffer_t [               1:0] buffer_q;
+  logic          [               1:0] full_q;
+  logic                               fill_select_q;
+  logic          [FillChunkWidth-1:0] fill_chunk_q;
+  logic                               emit_select_q;
+  logic          [ RowIndexWidth-1:0] emit_run_q;
+  logic          [CodedBitsWidth-1:0] group_left_q;  // symbols from the emitted group on
+  logic                               run_valid_q;
+  ldrr_run_t                          run_q;
 
   // FILL
-  logic [FillChunkWidth-1:0] fill_chunks_last;
-  logic                      fill;
-  logic                      fill_done;
+  logic          [FillChunkWidth-1:0] fill_chunks_last;
+  logic                               fill;
+  logic                               fill_done;
 
   assign fill_chunks_last = (qm_q == 4'd1) ? '0 : FillChunkWidth'((qm_q >> 1) - 1'b1);
   assign chunk_ready = active_q && !full_q[fill_select_q];
@@ -48,13 +48,13 @@ module sfec_ldrr_transpose
   assign fill_done = fill && (chunk_last || fill_chunk_q == fill_chunks_last);
 
   // EMIT
-  logic                      emit;
-  logic                      group_last;
-  logic                      run_last;
-  logic                      buffer_done;
-  logic [ RowIndexWidth-1:0] emit_runs_last;
-  lanes_t                    emit_data;
-  logic [LaneCountWidth-1:0] emit_lanes;
+  logic                        emit;
+  logic                        group_last;
+  logic                        run_last;
+  logic                        buffer_done;
+  logic   [ RowIndexWidth-1:0] emit_runs_last;
+  lanes_t                      emit_data;
+  logic   [LaneCountWidth-1:0] emit_lanes;
 
   assign emit = active_q && full_q[emit_select_q] && (!run_valid_q || run_ready);
   assign group_last = (group_left_q <= CodedBitsWidth'(WordLanes));
@@ -67,7 +67,7 @@ module sfec_ldrr_transpose
   // holds two groups, one run each.
   always_comb begin
     for (int unsigned lane = 0; lane < WordLanes; lane++) begin
-      unique case (qm_q)
+      case (qm_q)
         4'd2: emit_data[lane] = buffer_q[emit_select_q][2*lane+32'(emit_run_q)];
         4'd4: emit_data[lane] = buffer_q[emit_select_q][4*lane+32'(emit_run_q)];
         4'd6: emit_data[lane] = buffer_q[emit_select_q][6*lane+32'(emit_run_q)];
@@ -140,7 +140,7 @@ module sfec_ldrr_transpose
   // DATA
   always_ff @(posedge clk) begin
     if (fill) begin
-      buffer_q[fill_select_q][fill_chunk_q*BeatBytes+:BeatBytes] <= chunk;
+      buffer_q[fill_select_q][32'(fill_chunk_q)*BeatBytes+:BeatBytes] <= chunk;
     end
   end
 

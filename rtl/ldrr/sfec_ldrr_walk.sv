@@ -6,14 +6,14 @@ module sfec_ldrr_walk
     input logic clk,
     input logic rst_n,
 
-    input logic                                start,
-    input logic                                start_nodata,
-    input logic [MaxQm-1:0][PosWidth-1:0] start_positions,
-    input logic [             PosWidth-1:0] start_filler_start,
-    input logic [             PosWidth-1:0] start_filler_end,
-    input logic                                start_has_fillers,
-    input logic [             PosWidth-1:0] start_wrap_target,
-    input logic [             PosWidth-1:0] start_ncb,
+    input logic                              start,
+    input logic                              start_nodata,
+    input logic [   MaxQm-1:0][PosWidth-1:0] start_positions,
+    input logic [PosWidth-1:0]               start_filler_start,
+    input logic [PosWidth-1:0]               start_filler_end,
+    input logic                              start_has_fillers,
+    input logic [PosWidth-1:0]               start_wrap_target,
+    input logic [PosWidth-1:0]               start_ncb,
 
     input  logic      run_valid,
     output logic      run_ready,
@@ -26,33 +26,35 @@ module sfec_ldrr_walk
 
   localparam int unsigned DistWidth = PosWidth + 1;
 
-  logic [   MaxQm-1:0][PosWidth-1:0] positions_q;
-  logic [             PosWidth-1:0] filler_start_q;
-  logic [             PosWidth-1:0] filler_end_q;
-  logic                             has_fillers_q;
-  logic [             PosWidth-1:0] wrap_target_q;
-  logic [             PosWidth-1:0] ncb_q;
-  logic                             end_pending_q;
-  logic                             active_q;
-  logic [             PosWidth-1:0] pos_q;
-  logic [       LaneIndexWidth-1:0] first_q;
-  logic [       LaneCountWidth-1:0] lanes_q;
-  logic [        RowIndexWidth-1:0] row_q;
-  logic                             last_q;
-  lanes_t                           data_q;
+  logic   [         MaxQm-1:0][PosWidth-1:0] positions_q;
+  logic   [      PosWidth-1:0]               filler_start_q;
+  logic   [      PosWidth-1:0]               filler_end_q;
+  logic                                      has_fillers_q;
+  logic   [      PosWidth-1:0]               wrap_target_q;
+  logic   [      PosWidth-1:0]               ncb_q;
+  logic                                      end_pending_q;
+  logic                                      active_q;
+  logic   [      PosWidth-1:0]               pos_q;
+  logic   [LaneIndexWidth-1:0]               first_q;
+  logic   [LaneCountWidth-1:0]               lanes_q;
+  logic   [ RowIndexWidth-1:0]               row_q;
+  logic                                      last_q;
+  lanes_t                                    data_q;
 
   // PIECE
-  // A piece ends where the filler range begins or where the buffer wraps at Ncb.
-  logic                 gap_ahead;
-  logic [DistWidth-1:0] to_fillers;
-  logic [DistWidth-1:0] to_wrap;
-  logic [DistWidth-1:0] distance;
-  logic [ PosWidth-1:0] jump_target;
-  logic                 fits;
-  logic                 exact;
-  logic [PosWidth-1:0]  next_pos;
-  logic                 finish;
-  logic                 take;
+  // A piece ends where the filler range begins or where the buffer wraps at Ncb. Pieces leave
+  // in lane order, so a run longer than the non-filler part of the buffer still adds its
+  // repeated positions symbol by symbol.
+  logic                                      gap_ahead;
+  logic   [     DistWidth-1:0]               to_fillers;
+  logic   [     DistWidth-1:0]               to_wrap;
+  logic   [     DistWidth-1:0]               distance;
+  logic   [      PosWidth-1:0]               jump_target;
+  logic                                      fits;
+  logic                                      exact;
+  logic   [      PosWidth-1:0]               next_pos;
+  logic                                      finish;
+  logic                                      take;
 
   assign to_fillers = DistWidth'(filler_start_q) - DistWidth'(pos_q);
   assign to_wrap = DistWidth'(ncb_q) - DistWidth'(pos_q);
@@ -121,7 +123,7 @@ module sfec_ldrr_walk
       end else if (finish) begin
         active_q <= 1'b0;
       end else if (active_q) begin
-        pos_q <= jump_target;
+        pos_q   <= jump_target;
         first_q <= first_q + LaneIndexWidth'(distance);
         lanes_q <= lanes_q - LaneCountWidth'(distance);
       end

@@ -1,11 +1,3 @@
-"""Block commands, channel LLRs and py3gpp rate recovery for the sfec_ldrr testbench.
-
-Each job is written as a J line followed by its blocks (B line with the command fields,
-L line with the block's LLR bytes in hex, and, for blocks checked against py3gpp, an R
-line with py3gpp's circular-buffer values, F marking a filler). A P line starts the
-throughput phase.
-"""
-
 import math
 import sys
 
@@ -65,8 +57,10 @@ def rows_for(bg, span, z):
 
 
 def add_job(tag, bg, z, k_prime, ncb, rv, qm, sizes, llr_limit=127, skip=False, abort=False,
-            error_block=None, reference=None, values=None):
+            error_block=None, error_offset=None, reference=None, values=None):
     """Appends one job; reference holds py3gpp's values per block or None."""
+    # A J line, then per block a B line of command fields, an L line of LLR bytes in hex and,
+    # when checked against py3gpp, an R line of its circular buffer (F marks a filler)
     global next_addr
     k = (22 if bg == 0 else 10) * z
     fs, fe = k_prime - 2 * z, k - 2 * z
@@ -85,7 +79,7 @@ def add_job(tag, bg, z, k_prime, ncb, rv, qm, sizes, llr_limit=127, skip=False, 
             block = values[offset:offset + e]
         llrs.append(np.clip(block, -128, 127))
         if r == error_block:
-            error_addr = base + offset + e // 2
+            error_addr = base + offset + (e // 2 if error_offset is None else error_offset)
         offset += e
     out.append(f"J {tag} {error_addr:x}")
     offset = 0
@@ -180,8 +174,9 @@ for rv in range(4):
 add_job(tag(), 0, 96, 2000, 4500, 3, 4, [5400])
 add_job(tag(), 1, 64, 500, 2100, 3, 8, [2600, 2608])
 
-# E above 3 Ncb at a small Z
+# E above 3 Ncb at a small Z, and a low-MCS block with E far above Ncb
 add_job(tag(), 1, 16, 120, 800, 1, 2, [2900])
+add_job(tag(), 1, 104, 1000, 5200, 0, 2, [78624])
 
 # BG2 shortened below 10 systematic columns
 add_job(tag(), 1, 40, 230, 2000, 0, 4, [800])
@@ -194,6 +189,13 @@ add_job(tag(), 1, 2, 20, 100, 1, 1, [150])
 add_job(tag(), 0, 384, 8448, 25344, 0, 4, [9600])
 add_job(tag(), 0, 384, 8000, 25344, 2, 8, [20000])
 
+# Fewer than 32 non-filler positions below a limited Ncb, k0 inside the filler range
+add_job(tag(), 1, 7, 40, 57, 2, 2, [200])
+add_job(tag(), 1, 7, 40, 60, 1, 1, [90, 91])
+
+# Limited Ncb without fillers
+add_job(tag(), 0, 64, 1408, 3000, 3, 4, [3600])
+
 # Single-symbol and short blocks
 add_job(tag(), 1, 10, 60, 500, 1, 8, [8])
 add_job(tag(), 0, 7, 100, 462, 2, 6, [6, 12, 18])
@@ -203,8 +205,10 @@ add_job(tag(), 0, 120, 2500, 7920, 1, 2, [3000, 3000], skip=True)
 add_job(tag(), 1, 52, 450, 2600, 0, 4, [1600], abort=True)
 add_job(tag(), 0, 320, 6699, 21120, 0, 2, [6400, 6400, 6400], error_block=1)
 add_job(tag(), 1, 96, 800, 4800, 1, 4, [4000])
+add_job(tag(), 1, 40, 300, 2000, 2, 2, [700] * 5, error_block=0, error_offset=0)
+add_job(tag(), 0, 20, 400, 1320, 0, 8, [1600])
 
-for _ in range(12):
+for _ in range(40):
     add_random_job(tag())
 
 # THROUGHPUT PHASE
@@ -212,6 +216,10 @@ out.append("P")
 for _ in range(2):
     add_job(tag(), 0, 384, 8448, 25344, 0, 4, [9600] * 6)
 
+# Accumulation-bound: 500 runs a block against a 312-beat read-out
+add_job(tag(), 0, 384, 8448, 7681, 0, 4, [16000] * 6)
+
+# The O line names the repetition-order job
 print(f"O {ORDER_CASE}")
 print("\n".join(out))
 sys.stdout.flush()

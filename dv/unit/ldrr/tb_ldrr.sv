@@ -2,31 +2,31 @@
 module tb_ldrr
   import sfec_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         cb_valid,
-    output logic                         cb_ready,
-    input  logic [$bits(cb_cmd_t)-1:0]   cb_cmd,
-    output logic                         req_valid,
-    input  logic                         req_ready,
-    output logic [  BeatAddrWidth-1:0]   req_addr,
-    output logic [  BurstLenWidth-1:0]   req_len,
-    input  logic                         rsp_valid,
-    output logic                         rsp_ready,
-    input  logic [      DataWidth-1:0]   rsp_data,
-    input  logic                         rsp_last,
-    input  logic                         rsp_error,
-    output logic                         llr_valid,
-    input  logic                         llr_ready,
-    output logic                         llr_sop,
-    output logic                         llr_eop,
-    output logic [$bits(cb_cmd_t)-1:0]   llr_cmd,
-    output logic [    ColumnWidth-1:0]   llr_column,
-    output logic [     GroupWidth-1:0]   llr_group,
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic                          cb_valid,
+    output logic                          cb_ready,
+    input  logic [   $bits(cb_cmd_t)-1:0] cb_cmd,
+    output logic                          req_valid,
+    input  logic                          req_ready,
+    output logic [     BeatAddrWidth-1:0] req_addr,
+    output logic [     BurstLenWidth-1:0] req_len,
+    input  logic                          rsp_valid,
+    output logic                          rsp_ready,
+    input  logic [         DataWidth-1:0] rsp_data,
+    input  logic                          rsp_last,
+    input  logic                          rsp_error,
+    output logic                          llr_valid,
+    input  logic                          llr_ready,
+    output logic                          llr_sop,
+    output logic                          llr_eop,
+    output logic [   $bits(cb_cmd_t)-1:0] llr_cmd,
+    output logic [       ColumnWidth-1:0] llr_column,
+    output logic [        GroupWidth-1:0] llr_group,
     output logic [$bits(llr_group_t)-1:0] llr_data,
-    output logic                         evt_valid,
-    output logic [    JobTagWidth-1:0]   evt_job,
-    output logic [                2:0]   evt_code
+    output logic                          evt_valid,
+    output logic [       JobTagWidth-1:0] evt_job,
+    output logic [                   2:0] evt_code
 );
 
   sfec_cb_if cb ();
@@ -55,7 +55,7 @@ module tb_ldrr
   assign llr_cmd = llr_out.cmd;
   assign llr_column = llr_out.column;
   assign llr_group = llr_out.group;
-  assign llr_data = llr_out.llr;
+  assign llr_data = $bits(llr_data)'(llr_out.llr);
 
   assign evt_valid = evt.valid;
   assign evt_job = evt.job;
