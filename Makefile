@@ -14,7 +14,8 @@ BUILDS :=
 .PHONY: all lint test elab prebuild
 all: lint test elab
 
-include $(sort $(wildcard dv/unit/*/unit.mk))
+include dv/unit/model/unit.mk
+include $(sort $(filter-out dv/unit/model/unit.mk,$(wildcard dv/unit/*/unit.mk)))
 -include dv/tb/top.mk
 
 # LINT
@@ -49,3 +50,24 @@ ci:
 	$(MAKE) --no-print-directory lint
 	$(MAKE) --no-print-directory elab
 	$(MAKE) --no-print-directory test
+
+# SYNTHESIS AND LAYOUT (outside CI)
+SFEC_TOP   ?= sfec_top
+SFEC_LANES ?= 384
+SYN_DIR     = $(abspath $(BUILD))/syn_$(SFEC_TOP)_$(SFEC_LANES)
+FLOW        = $(MAKE) -C $(SYN_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
+              SFEC_ROOT=$(CURDIR) SFEC_TOP=$(SFEC_TOP) SFEC_LANES=$(SFEC_LANES) \
+              SFEC_FILES=$(SYN_DIR)/files.f SFEC_PARAMS="$(if $(filter sfec_top,$(SFEC_TOP)),Lanes $(SFEC_LANES))" \
+              NUM_CORES=$(shell nproc) WORK_HOME=$(SYN_DIR)
+
+.PHONY: synth pnr
+$(SYN_DIR)/files.f: FORCE
+	mkdir -p $(SYN_DIR)
+	$(PYTHON) dv/scripts/flist.py --no-checkers rtl/sfec.f | sed 's|^|$(CURDIR)/|' > $@
+
+synth: $(SYN_DIR)/files.f
+	$(FLOW) synth
+	$(FLOW) floorplan
+
+pnr: $(SYN_DIR)/files.f
+	$(FLOW)

@@ -1,0 +1,127 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it and
+were given only the requirements and the plan. They worked concrete cases through it
+and reported the faults they could show. A second review added five more cases. The
+table keeps each case, its severity, the fix, and the test or run that covers it.
+Tests named ``test-top-*`` are top-level tests (``make test``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - A multi-block retransmission with combining lets rate recovery prefetch the
+       whole TB into all 32 read slots. HARQ then gets no slot for the stored values
+       block 0 needs, nothing drains and every ring hangs. A long encode TB starves
+       the decoders the same way.
+     - high
+     - Per-client slot floors and caps in the read engine, with the host and HARQ
+       keeping two slots each. A client requests a burst only with room downstream
+       for all of it.
+     - ``test-top-dr1-retx-latency``, ``test-dma``
+   * - DR-2
+     - Low-MCS PUSCH with C = 1 and E near 80,000 was rejected by a 32,768-LLR
+       staging limit.
+     - high
+     - Repetitions fold on the write side into an accumulation buffer sized by Ncb,
+       so E is unbounded.
+     - ``test-top-dr2-e-above-3ncb``, ``test-top-dr2-rv3-wrap``, ``test-ldrr``
+   * - DR-3
+     - Two single-block TBs packed in one bank need 9 and 25 rows. Running 25 rows
+       touches the first block's unloaded columns, running 9 drops the second
+       block's parity rows.
+     - high
+     - Each segment keeps its own row count, and a row updates and checks only the
+       segments that need it.
+     - ``test-top-dr3-packed-rows``
+   * - DR-4
+     - An SLVERR on the LLR read of one of two packed TBs dropped its data, so the
+       shared bank never filled and ring 0 hung.
+     - high
+     - Abort is a flush. Errored and skipped data become zeros, every block command
+       passes every stage and the failed job's writes are suppressed.
+     - ``test-top-dr4-packed-error``, ``test-top-err-llr-read``
+   * - DR-5
+     - Back-to-back retransmissions of one process where the first aborts before its
+       write-back (the interlock entry is never removed) or one write-back burst fails
+       (the second job combines a half-written buffer).
+     - high
+     - Entries are released once issued writes are acknowledged, the region is
+       poisoned, a later combining job fails with HARQ_DEP and a clean
+       non-combining write-back clears it. A full poison table sets a sticky flag.
+     - ``test-top-dr5-poison-harq-write``, ``test-top-dr5-poison-llr-read``,
+       ``test-top-poison-sticky``
+   * - DR-6
+     - Blocks of one TB differ in E by Qm·NL, so one per-block span leaves stale
+       values in the shorter blocks or drops values of the longer ones.
+     - medium
+     - One TB-wide span. Every block writes the union, with zeros where it has no
+       value.
+     - ``test-top-dr6-unequal-e``
+   * - DR-7
+     - A per-block interlock lets a retransmission read block 0 while the previous
+       job's block 1 write-back is outstanding.
+     - medium
+     - The interlock entry covers the job's whole HARQ region.
+     - assertion ``harq_read_after_write`` in ``sfec_top_chk`` in every top-level
+       test, and the harness's per-process check
+   * - DR-8
+     - With two layers in flight, BG1 row 4 (three circulants) stalls row 0 of the
+       next iteration, giving about 1,015 cycles per block instead of 910.
+     - medium
+     - Three layers in flight and a Q buffer for three layers.
+     - ``test-top-throughput`` (cycles per block and per iteration)
+   * - DR-9
+     - A CB CRC at 64 bits a cycle returns the verdict of iteration i two iterations
+       later, so output and iteration count no longer match the model.
+     - medium
+     - On a zero syndrome the engine pauses and reads the systematic columns once
+       with a column-wide CRC. The same read-out ends every decode.
+     - ``test-top-dr9-early-term``, ``test-ldcore``
+   * - DR-10
+     - Rate-recovery staging in one-port banks serves writes and reads in turn and
+       drops engine busy to about 75%.
+     - medium
+     - The accumulation buffer is 1R1W.
+     - ``test-top-throughput`` (engine busy from the counters), ``test-ldrr``
+   * - R2-1
+     - With A = 89 and E = 1,000 near 1% BLER the correct path's metric reaches
+       about 2,260, so all eight 10-bit metrics saturate and tie.
+     - high
+     - After every metric update the smallest surviving metric is subtracted from
+       every path, and candidates are saturated only after that.
+     - rule in the interface specification; the polar decoder is not built yet
+   * - R2-2
+     - RV2 and RV1 of one process posted back to back. RV1 carries the last reported
+       span, which predates RV2's, so RV1 reads too little and drops RV2's values.
+     - high
+     - The span formula is specified exactly, and software computes the stored span
+       from it when it posts a retransmission before the previous one completes.
+     - ``test-top-rev2-span``
+   * - R2-3
+     - A job with C = 2, combining and write-back reads block 1's stored values while
+       block 0's write-back is outstanding, which the acceptance invariant forbids.
+     - medium
+     - A HARQ read also waits for the job's own earlier writes to the region.
+     - ``test-top-rev2-own-read`` and the assertion of DR-7
+   * - R2-4
+     - A payload write error of a job whose HARQ write-back already succeeded
+       poisoned a region that a later first transmission had refreshed.
+     - medium
+     - Poisoning is decided when the job's HARQ writes are all acknowledged, from the
+       errors seen until then.
+     - ``test-top-rev2-late-payload-error``
+   * - R2-5
+     - Repeated LLRs that saturate give a different sum in hardware order than in
+       received order (BG2, Z = 72, Ncb = 3,600, Qm = 2, E = 14,402).
+     - medium
+     - The specification states the hardware's order: by 32-symbol group, then by
+       bit index, then by symbol.
+     - ``test-top-rev2-rep-order``, ``test-ldrr``

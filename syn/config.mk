@@ -1,0 +1,26 @@
+export PLATFORM            = asap7
+export DESIGN_NAME         = $(SFEC_TOP)
+export DESIGN_NICKNAME     = $(SFEC_TOP)_$(SFEC_LANES)
+export VERILOG_FILES       = $(shell cat $(SFEC_FILES))
+export VERILOG_TOP_PARAMS  = $(SFEC_PARAMS)
+export SDC_FILE            = $(SFEC_ROOT)/syn/constraint.sdc
+
+export SYNTH_HDL_FRONTEND  = slang
+export SYNTH_ARGS          = -noabc
+export SYNTH_HIERARCHICAL  = 1
+export ADDER_MAP_FILE      =
+
+export SFEC_MACROS         = fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_2048x39 \
+                             fakeram7_256x32 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS     = $(foreach m,$(SFEC_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS     = $(foreach m,$(SFEC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+export CORNER              = WC
+export CORNERS             = WC BC
+export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+export CORE_UTILIZATION    = 40
+export PLACE_DENSITY       = 0.55
+export MACRO_PLACE_HALO    = 2 2
+export GDS_ALLOW_EMPTY     = fake.*

@@ -1,0 +1,14 @@
+set clk_period 3000
+set input_max [expr {$clk_period * 0.30}]
+set input_min 20
+set output_max [expr {$clk_period * 0.30}]
+set output_min 20
+
+create_clock -name clk -period $clk_period [get_ports clk]
+set_clock_uncertainty 50 [get_clocks clk]
+
+set inputs [delete_from_list [all_inputs] [get_ports clk]]
+set_input_delay -max $input_max -clock clk $inputs
+set_input_delay -min $input_min -clock clk $inputs
+set_output_delay -max $output_max -clock clk [all_outputs]
+set_output_delay -min $output_min -clock clk [all_outputs]
