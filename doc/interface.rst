@@ -84,8 +84,10 @@ are not relied on after reset.
 Registers
 ---------
 
-Registers are 32 bits wide and word aligned. Byte strobes are ignored and every
-write updates the whole register. An access to an address not listed here returns
+Registers are 32 bits wide and word aligned. Address bits [1:0] and the byte
+strobes are ignored, and every write updates the whole register. Write-only
+registers read as zero, and writes to read-only registers have no effect. Both
+answer OKAY. An access to an address not listed here returns
 SLVERR, with read data zero, and has no effect. Bits not listed read as zero and
 ignore writes.
 
@@ -239,7 +241,9 @@ A ring is busy while it holds fetched descriptors whose completions have been
 neither written nor discarded. Outside a halt this is ``DESC_CONS`` ≠ ``CPL_PROD``.
 The interrupt
 condition of a ring is (``CPL_PROD`` ≠ ``CPL_CONS``) or its error bit, and
-``irq[r]`` is that condition and ``IRQ_ENABLE[r]``.
+``irq[r]`` is that condition and ``IRQ_ENABLE[r]``, registered, so it follows the
+condition one cycle later. ``DESC_CONS`` advances when a descriptor's fetch is
+issued, before its data returns.
 
 Requests that meet on a ring have these outcomes:
 
@@ -262,7 +266,9 @@ Requests that meet on a ring have these outcomes:
 When a completion write receives SLVERR or DECERR, the ring's error bit is set and
 the ring halts: it fetches no more descriptors, and completions of its jobs still in
 flight are discarded when they arrive, so ``CPL_PROD`` stops at the failed record.
-``CMD[1]`` clears the error bit. Software recovers by disabling the ring, waiting
+A record accepted before the halt may still be written to its slot, but
+``CPL_PROD`` does not pass the failed record. ``CMD[1]`` clears the error bit, and
+only ``CMD[0]`` or reset ends the halt. Software recovers by disabling the ring, waiting
 for ``RING_STATUS.busy`` to clear, and writing ``CMD[0]``.
 
 Arbitration

@@ -131,13 +131,21 @@ module sfec_host_cpl
     end
   end
 
-  slot_t take_slot;
+  // Each ring's next record address lags taken_q by a cycle. The write register needs three
+  // cycles to empty, so no record is taken before its address is current.
+  beat_addr_t [NumRings-1:0] next_addr_q;
 
-  assign take_slot = taken_q[grant][SlotWidth-1:0] & slot_mask(ring_size_log2[grant]);
+  always_ff @(posedge clk) begin
+    for (int unsigned ring = 0; ring < NumRings; ring++) begin
+      slot_t slot;
+      slot = taken_q[ring][SlotWidth-1:0] & slot_mask(ring_size_log2[ring]);
+      next_addr_q[ring] <= cpl_base[ring] + beat_addr_t'(slot);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (take) begin
-      out_addr_q <= cpl_base[grant] + beat_addr_t'(take_slot);
+      out_addr_q <= next_addr_q[grant];
       out_tag_q <= '{ring: grant, zero: '0, slot: taken_q[grant][WindowLog2-1:0]};
       out_record_q <= record[grant];
     end

@@ -72,13 +72,13 @@ module sfec_host_fetch
         slot_t                      slots_free;
         logic  [RingIndexWidth-1:0] occupancy;
 
+        // The inverted counts are one short of the room, hence the increments below
         mask         = slot_mask(ring_size_log2[ring]);
         slot         = desc_cons_q[ring][SlotWidth-1:0] & mask;
         occupancy    = desc_cons_q[ring] - cpl_cons[ring];
         slots_to_end = ~slot & mask;
         slots_free   = ~occupancy[SlotWidth-1:0] & mask;
 
-        // Both counts above are one short, so the saturation sees the true count
         limit_posted_q[ring] <= saturate(desc_prod[ring] - desc_cons_q[ring]);
         if ((occupancy & ~RingIndexWidth'(mask)) != '0) begin
           limit_slots_q[ring] <= '0;
@@ -110,17 +110,15 @@ module sfec_host_fetch
       for (int unsigned ring = 0; ring < NumRings; ring++) begin
         logic   [PageBeatWidth-1:0] page_offset;
         burst_t                     limit_page;
+        burst_t                     limit_indices;
+        burst_t                     limit_space;
 
         page_offset = ring_addr_q[ring][PageBeatWidth-1:0];
         limit_page = (page_offset > PageBeatWidth'(PageBeats - MaxBurstBeats))
             ? burst_t'(PageBeats - 32'(page_offset)) : BurstMax;
-        burst_max_q[ring] <= minimum(
-            minimum(
-                limit_posted_q[ring], limit_slots_q[ring]
-            ),
-            minimum(
-                minimum(limit_wrap_q[ring], limit_queue_q[ring]), limit_page)
-        );
+        limit_indices = minimum(limit_posted_q[ring], limit_slots_q[ring]);
+        limit_space = minimum(limit_wrap_q[ring], limit_queue_q[ring]);
+        burst_max_q[ring] <= minimum(minimum(limit_indices, limit_space), limit_page);
       end
     end
   end

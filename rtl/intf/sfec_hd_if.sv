@@ -1,5 +1,5 @@
 // Hard decisions of one decoded block, bits 0 to K'-1 of the block, 64 a beat, MSB first.
-// Result fields are valid with eop.
+// Job and index are valid on every beat; iterations and converged with eop.
 interface sfec_hd_if
   import sfec_pkg::*;
 ();

@@ -246,7 +246,9 @@ package sfec_pkg;
 
   // CODE-BLOCK COMMAND
   // One per code block, in job order, from the planner through rate recovery and HARQ to
-  // dispatch. Addresses are byte addresses.
+  // dispatch. Addresses are byte addresses. The planner sets skip and abort together when
+  // the job's error is known before the command leaves, and gives stored_span as zero when
+  // the job does not combine.
   typedef struct packed {
     job_tag_t                   job;
     logic [CbIndexWidth-1:0]    index;

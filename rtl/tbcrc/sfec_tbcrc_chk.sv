@@ -42,6 +42,8 @@ module sfec_tbcrc_chk
     input logic        [      NumJobs-1:0] job_busy,
     input logic                            burst_push,
     input logic                            burst_push_ready,
+    input logic                            write_push,
+    input logic                            write_push_ready,
     input logic                            output_push,
     input logic                            output_push_ready
 );
@@ -73,7 +75,7 @@ module sfec_tbcrc_chk
   );
 
   sfec_chk_handshake #(
-      .Width($bits(beat_addr_t) + BurstLenWidth + DmaTagWidth)
+      .Width(BeatAddrWidth + BurstLenWidth + DmaTagWidth)
   ) u_aw_chk (
       .clk    (clk),
       .rst_n  (rst_n),
@@ -130,7 +132,8 @@ module sfec_tbcrc_chk
   end
 
   a_jobs_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_take |-> queue_count < (QueueWidth + 1)'(QueueDepth))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      desc_take |-> queue_count < (QueueWidth + 1)'(QueueDepth))
   else $error("more decode jobs accepted than the TB table holds");
 
   a_completion_owned :
@@ -308,6 +311,10 @@ module sfec_tbcrc_chk
   assert property (@(posedge clk) disable iff (!rst_n) burst_push |-> burst_push_ready)
   else $error("payload burst queue overflow");
 
+  a_write_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) write_push |-> write_push_ready)
+  else $error("payload write queue overflow");
+
   a_output_room :
   assert property (@(posedge clk) disable iff (!rst_n) output_push |-> output_push_ready)
   else $error("payload output buffer overflow");
@@ -353,6 +360,8 @@ bind sfec_tbcrc sfec_tbcrc_chk u_tbcrc_chk (
     .job_busy         (u_table.busy_q),
     .burst_push       (u_wbuf.close),
     .burst_push_ready (u_wbuf.burst_push_ready),
+    .write_push       (u_wbuf.write_push),
+    .write_push_ready (u_wbuf.write_push_ready),
     .output_push      (u_wbuf.read_pending_q),
     .output_push_ready(u_wbuf.output_in_ready)
 );

@@ -17,7 +17,8 @@ module sfec_tbcrc_combine
   localparam int unsigned Steps = ExponentWidth;
 
   typedef logic [TbCrcWidth-1:0] residue_t;
-  typedef residue_t power_list_t[Steps];
+  typedef residue_t [TbCrcWidth-1:0] matrix_t;  // column i is x^i times the multiplier
+  typedef matrix_t [Steps-1:0] matrix_list_t;
 
   // Remainder of a * b modulo the polynomial, bit i holding the coefficient of x^i
   function automatic residue_t multiply_mod(residue_t a, residue_t b);
@@ -32,16 +33,32 @@ module sfec_tbcrc_combine
     return product;
   endfunction
 
-  function automatic power_list_t doubling_powers();
-    power_list_t powers;
-    powers[0] = residue_t'(2);
-    for (int unsigned step = 1; step < Steps; step++) begin
-      powers[step] = multiply_mod(powers[step-1], powers[step-1]);
+  function automatic matrix_list_t doubling_matrices();
+    matrix_list_t matrices;
+    matrix_t matrix;
+    residue_t power;
+    power = residue_t'(2);
+    for (int unsigned step = 0; step < Steps; step++) begin
+      for (int unsigned column = 0; column < TbCrcWidth; column++) begin
+        matrix[column] = multiply_mod(residue_t'(1) << column, power);
+      end
+      matrices[step] = matrix;
+      power = multiply_mod(power, power);
     end
-    return powers;
+    return matrices;
   endfunction
 
-  localparam power_list_t Power = doubling_powers();
+  // Step i multiplies by the constant x^(2^i), a fixed XOR network
+  localparam matrix_list_t Power = doubling_matrices();
+
+  function automatic residue_t apply(residue_t value, matrix_t matrix);
+    residue_t product;
+    product = '0;
+    for (int unsigned column = 0; column < TbCrcWidth; column++) begin
+      product = product ^ (value[column] ? matrix[column] : '0);
+    end
+    return product;
+  endfunction
 
   // SQUARE-AND-MULTIPLY PIPELINE
   logic          [  Steps:0]                    valid_q;
@@ -64,7 +81,7 @@ module sfec_tbcrc_combine
     always_ff @(posedge clk) begin
       result_q[step+1] <= result_q[step];
       if (exponent_q[step][step]) begin
-        result_q[step+1].remainder <= multiply_mod(result_q[step].remainder, Power[step]);
+        result_q[step+1].remainder <= apply(result_q[step].remainder, Power[step]);
       end
     end
 

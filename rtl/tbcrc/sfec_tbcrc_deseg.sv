@@ -23,6 +23,10 @@ module sfec_tbcrc_deseg
   localparam int unsigned BytesWidth = 12;
   localparam int unsigned TbBytesWidth = KWidth - 3;
   localparam int unsigned BeatIndexWidth = KWidth - 6 + 1;
+  localparam logic [BytesWidth-1:0] WordBytes = 8;
+  localparam logic [TbBytesWidth-1:0] Crc16Bytes = 2;
+  localparam logic [TbBytesWidth-1:0] Crc24Bytes = 3;
+  localparam logic [CbIndexWidth-1:0] OneBlock = 1;
 
   typedef enum logic [2:0] {
     DESEG_IDLE,
@@ -71,13 +75,15 @@ module sfec_tbcrc_deseg
   logic     [                5:0] last_byte_q;
 
   logic                           block_last;
+  logic     [   CbIndexWidth-1:0] blocks_after;
   logic     [   TbBytesWidth-1:0] tb_bytes;
   logic     [   TbBytesWidth-1:0] crc_bytes;
 
   assign lookup_job = job_q;
   assign block_last = (index_q == info_q.num_cb - 1'b1);
-  assign tb_bytes   = TbBytesWidth'(info_q.tb_bits >> 3);
-  assign crc_bytes  = (info_q.crc_sel == CRC_SEL_TB16) ? TbBytesWidth'(2) : TbBytesWidth'(3);
+  assign blocks_after = info_q.num_cb - 1'b1 - index_q;
+  assign tb_bytes = TbBytesWidth'(info_q.tb_bits >> 3);
+  assign crc_bytes = (info_q.crc_sel == CRC_SEL_TB16) ? Crc16Bytes : Crc24Bytes;
 
   always_ff @(posedge clk) begin
     if (state_q == DESEG_IDLE) begin
@@ -88,11 +94,10 @@ module sfec_tbcrc_deseg
       info_q <= lookup_info;
     end
     if (state_q == DESEG_OFFSET) begin
-      multi_q <= (info_q.num_cb != CbIndexWidth'(1));
+      multi_q <= (info_q.num_cb != OneBlock);
       bytes_q <= block_last ? (tb_bytes - crc_bytes) : tb_bytes;
       offset_q <= ByteOffsetWidth'(index_q) * ByteOffsetWidth'(tb_bytes);
-      exponent_q <= ExponentWidth'(CbIndexWidth'(info_q.num_cb - 1'b1 - index_q)) *
-          ExponentWidth'(info_q.tb_bits);
+      exponent_q <= ExponentWidth'(blocks_after) * ExponentWidth'(info_q.tb_bits);
       tb_full_words_q <= BeatIndexWidth'(info_q.tb_bits >> 6);
       tb_tail_bits_q <= info_q.tb_bits[5:0];
     end
@@ -118,7 +123,7 @@ module sfec_tbcrc_deseg
   // SEQUENCE
   always_comb begin
     state_d = state_q;
-    unique case (state_q)
+    case (state_q)
       DESEG_IDLE: begin
         if (hd0.valid || hd1.valid) begin
           state_d = DESEG_LOOKUP;
@@ -179,7 +184,12 @@ module sfec_tbcrc_deseg
       (word_data_q & ~({64{1'b1}} >> tb_tail_bits_q));
 
   always_ff @(posedge clk) begin
-    if (state_q == DESEG_ADDRESS) begin
+    if (!rst_n) begin
+      cb_crc_q     <= '0;
+      tb_crc24_q   <= '0;
+      tb_crc16_q   <= '0;
+      word_index_q <= '0;
+    end else if (state_q == DESEG_ADDRESS) begin
       cb_crc_q     <= '0;
       tb_crc24_q   <= '0;
       tb_crc16_q   <= '0;
@@ -201,31 +211,38 @@ module sfec_tbcrc_deseg
   logic [   BytesWidth-1:0] remaining_q;
   logic                     first_word_q;
   logic [WordAddrWidth-1:0] word_addr_q;
+  logic [              2:0] lead;  // destination address mod 8
   logic [            127:0] joined;
   logic [             63:0] aligned;
   logic [              7:0] mask;
   logic                     word_final;
 
+  assign lead = info_q.out_addr[2:0] + offset_q[2:0];
   assign joined = {previous_q, word_data_q};
   assign aligned = 64'(joined >> {dest_q[2:0], 3'b000});
-  assign word_final = (remaining_q != '0) && (remaining_q <= BytesWidth'(8));
+  assign word_final = (remaining_q != '0) && (remaining_q <= WordBytes);
 
   always_comb begin
     for (int unsigned byte_index = 0; byte_index < 8; byte_index++) begin
-      mask[byte_index] = (BytesWidth'(byte_index) < remaining_q) &&
-          (!first_word_q || (3'(byte_index) >= dest_q[2:0]));
+      mask[byte_index] = (remaining_q > BytesWidth'(byte_index)) &&
+          (!first_word_q || (dest_q[2:0] <= 3'(byte_index)));
     end
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == DESEG_ADDRESS) begin
+    if (!rst_n) begin
       previous_q   <= '0;
-      remaining_q  <= BytesWidth'(bytes_q) + BytesWidth'(info_q.out_addr[2:0] + offset_q[2:0]);
+      remaining_q  <= '0;
+      first_word_q <= 1'b0;
+      word_addr_q  <= '0;
+    end else if (state_q == DESEG_ADDRESS) begin
+      previous_q   <= '0;
+      remaining_q  <= BytesWidth'(bytes_q) + BytesWidth'(lead);
       first_word_q <= 1'b1;
       word_addr_q  <= WordAddrWidth'((info_q.out_addr + addr_t'(offset_q)) >> 3);
     end else if (word_valid_q) begin
       previous_q   <= word_data_q;
-      remaining_q  <= (remaining_q > BytesWidth'(8)) ? (remaining_q - BytesWidth'(8)) : '0;
+      remaining_q  <= (remaining_q > WordBytes) ? (remaining_q - WordBytes) : '0;
       first_word_q <= 1'b0;
       word_addr_q  <= word_addr_q + 1'b1;
     end
@@ -267,7 +284,7 @@ module sfec_tbcrc_deseg
 
   always_comb begin
     assembled = assembly_q;
-    assembled[64*lane+:64] = lane_data_q;
+    assembled[{lane, 6'd0}+:64] = lane_data_q;
   end
 
   always_ff @(posedge clk) begin
@@ -277,7 +294,9 @@ module sfec_tbcrc_deseg
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == DESEG_ADDRESS) begin
+    if (!rst_n) begin
+      first_pending_q <= 1'b0;
+    end else if (state_q == DESEG_ADDRESS) begin
       first_pending_q <= 1'b1;
     end else if (push) begin
       first_pending_q <= 1'b0;

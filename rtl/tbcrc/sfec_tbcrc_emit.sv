@@ -43,12 +43,20 @@ module sfec_tbcrc_emit
   end
 
   always_ff @(posedge clk) begin
-    if (plan_valid && plan_ready) begin
-      plan_q  <= plan;
+    if (!rst_n) begin
+      index_q <= '0;
+    end else if (plan_valid && plan_ready) begin
       index_q <= '0;
     end else if (load) begin
       index_q <= index_q + 1'b1;
-      plan_q.llr_addr <= plan_q.llr_addr + addr_t'(e_block);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (plan_valid && plan_ready) begin
+      plan_q <= plan;
+    end else if (load) begin
+      plan_q.llr_addr  <= plan_q.llr_addr + addr_t'(e_block);
       plan_q.harq_addr <= plan_q.harq_addr + addr_t'(plan_q.harq_stride_bytes);
     end
   end

@@ -1,6 +1,7 @@
 // Decode descriptor intake, parameter checks and segmentation arithmetic of one TB.
 module sfec_tbcrc_plan
   import sfec_pkg::*;
+  import sfec_tables_pkg::*;
   import sfec_tbcrc_pkg::*;
 (
     input  logic                             clk,
@@ -24,66 +25,6 @@ module sfec_tbcrc_plan
     output tb_plan_t                         plan
 );
 
-  // LIFTING SIZES
-  localparam int unsigned NumLiftSizes = 51;
-  localparam int unsigned NumLiftSets = 8;
-  localparam int unsigned LiftSetBase[NumLiftSets] = '{2, 3, 5, 7, 9, 11, 13, 15};
-
-  typedef logic [ZWidth-1:0] lift_list_t[NumLiftSizes];
-  typedef logic [ZSetWidth-1:0] lift_set_list_t[NumLiftSizes];
-  typedef logic [KWidth-1:0] lift_product_t[NumLiftSizes];
-
-  function automatic int unsigned lift_size_rank(int unsigned size);
-    int unsigned rank;
-    rank = 0;
-    for (int unsigned set = 0; set < NumLiftSets; set++) begin
-      for (int unsigned size_j = LiftSetBase[set]; size_j <= 384; size_j = size_j * 2) begin
-        if (size_j < size) begin
-          rank++;
-        end
-      end
-    end
-    return rank;
-  endfunction
-
-  function automatic lift_list_t lift_sizes();
-    lift_list_t sizes;
-    for (int unsigned set = 0; set < NumLiftSets; set++) begin
-      for (int unsigned size_j = LiftSetBase[set]; size_j <= 384; size_j = size_j * 2) begin
-        sizes[lift_size_rank(size_j)] = ZWidth'(size_j);
-      end
-    end
-    return sizes;
-  endfunction
-
-  function automatic lift_set_list_t lift_sets();
-    lift_set_list_t sets;
-    for (int unsigned set = 0; set < NumLiftSets; set++) begin
-      for (int unsigned size_j = LiftSetBase[set]; size_j <= 384; size_j = size_j * 2) begin
-        sets[lift_size_rank(size_j)] = ZSetWidth'(set);
-      end
-    end
-    return sets;
-  endfunction
-
-  function automatic lift_product_t lift_products(int unsigned columns);
-    lift_product_t products;
-    lift_list_t sizes;
-    sizes = lift_sizes();
-    for (int unsigned index = 0; index < NumLiftSizes; index++) begin
-      products[index] = KWidth'(columns * int'(sizes[index]));
-    end
-    return products;
-  endfunction
-
-  localparam lift_list_t LiftSize = lift_sizes();
-  localparam lift_set_list_t LiftSet = lift_sets();
-  localparam lift_product_t LiftProduct22 = lift_products(22);
-  localparam lift_product_t LiftProduct10 = lift_products(10);
-  localparam lift_product_t LiftProduct9 = lift_products(9);
-  localparam lift_product_t LiftProduct8 = lift_products(8);
-  localparam lift_product_t LiftProduct6 = lift_products(6);
-
   // CONSTANTS
   localparam int unsigned NumWidth = 24;
   localparam int unsigned DenWidth = 15;
@@ -92,7 +33,16 @@ module sfec_tbcrc_plan
   localparam int unsigned StrideWidth = 9;
   localparam int unsigned StartWidth = 6;
   localparam int unsigned CountWidth = 9;
-  localparam logic [TbsWidth-1:0] TbsMin = TbsWidth'(24);
+  localparam logic [TbsWidth-1:0] TbsMin = 24;
+  localparam logic [TbsWidth-1:0] Crc24Bits = 24;
+  localparam logic [TbsWidth-1:0] Crc16Bits = 16;
+  localparam logic [TbsWidth-1:0] Bg2Cols10Above = 640;
+  localparam logic [TbsWidth-1:0] Bg2Cols9Above = 560;
+  localparam logic [TbsWidth-1:0] Bg2Cols8Above = 192;
+  localparam logic [KWidth-1:0] CbCrcBits = 24;
+  localparam logic [DenWidth-1:0] CbCrcDivisor = 24;
+  localparam logic [CbIndexWidth-1:0] OneBlock = 1;
+  localparam logic [NcbWidth+2:0] BeatRounding = 255;
   localparam logic [TbsWidth-1:0] TbsCrc16Max = TbsWidth'(3824);
   localparam logic [TbsWidth-1:0] Bg1BlockMax = TbsWidth'(8448);
   localparam logic [TbsWidth-1:0] Bg2BlockMax = TbsWidth'(3840);
@@ -169,7 +119,6 @@ module sfec_tbcrc_plan
   logic           [               2:0] info_columns_q;  // 22, 10, 9, 8 or 6 columns
   logic           [  CbIndexWidth-1:0] count_q;
   logic           [        KWidth-1:0] k_prime_q;
-  logic           [  NumLiftSizes-1:0] fits_q;
   logic           [        ZWidth-1:0] z_q;
   logic           [     ZSetWidth-1:0] z_set_q;
   logic           [        KWidth-1:0] k_q;
@@ -278,9 +227,9 @@ module sfec_tbcrc_plan
   always_ff @(posedge clk) begin
     if (state_q == PLAN_CHECK) begin
       crc_long_q <= crc_long;
-      b_q <= tbs_q + (crc_long ? TbsWidth'(24) : TbsWidth'(16));
+      b_q <= tbs_q + (crc_long ? Crc24Bits : Crc16Bits);
       symbol_bits_q <= 6'(layers_q) * 6'(qm_q);
-      lbrm_numerator_q <= NumWidth'(tbs_lbrm_q[21:0]) + {tbs_lbrm_q[21:0], 1'b0};
+      lbrm_numerator_q <= NumWidth'(tbs_lbrm_q[21:0]) + NumWidth'({tbs_lbrm_q[21:0], 1'b0});
       lbrm_unlimited_q <= (tbs_lbrm_q[31:22] != '0);
     end
   end
@@ -301,11 +250,11 @@ module sfec_tbcrc_plan
     if (state_q == PLAN_SEGMENT) begin
       if (base_graph_q == 1'b0) begin
         info_columns_q <= 3'd0;
-      end else if (b_q > TbsWidth'(640)) begin
+      end else if (b_q > Bg2Cols10Above) begin
         info_columns_q <= 3'd1;
-      end else if (b_q > TbsWidth'(560)) begin
+      end else if (b_q > Bg2Cols9Above) begin
         info_columns_q <= 3'd2;
-      end else if (b_q > TbsWidth'(192)) begin
+      end else if (b_q > Bg2Cols8Above) begin
         info_columns_q <= 3'd3;
       end else begin
         info_columns_q <= 3'd4;
@@ -315,54 +264,25 @@ module sfec_tbcrc_plan
 
   always_ff @(posedge clk) begin
     if (state_q == PLAN_SEGMENT && !segmented) begin
-      count_q   <= CbIndexWidth'(1);
+      count_q   <= OneBlock;
       k_prime_q <= KWidth'(b_q);
     end else if (state_q == PLAN_DIV_COUNT && div_done) begin
       count_q <= CbIndexWidth'(div_quotient) + CbIndexWidth'(div_remainder != '0);
     end else if (state_q == PLAN_DIV_SPLIT && div_done) begin
-      k_prime_q <= KWidth'(div_quotient) + KWidth'(24);
+      k_prime_q <= KWidth'(div_quotient) + CbCrcBits;
     end
   end
 
   // LIFTING SIZE
-  logic [NumLiftSizes-1:0] fits;
-  logic [NumLiftSizes-1:0] first_fit;
-  logic [      ZWidth-1:0] z_pick;
-  logic [   ZSetWidth-1:0] z_set_pick;
-
-  always_comb begin
-    for (int unsigned index = 0; index < NumLiftSizes; index++) begin
-      unique case (info_columns_q)
-        3'd0: fits[index] = (LiftProduct22[index] >= k_prime_q);
-        3'd1: fits[index] = (LiftProduct10[index] >= k_prime_q);
-        3'd2: fits[index] = (LiftProduct9[index] >= k_prime_q);
-        3'd3: fits[index] = (LiftProduct8[index] >= k_prime_q);
-        default: fits[index] = (LiftProduct6[index] >= k_prime_q);
-      endcase
-    end
-  end
-
-  // The fit flags rise once along the sorted list, so the first one is a single edge
-  assign first_fit = fits_q & ~{fits_q[NumLiftSizes-2:0], 1'b0};
-
-  always_comb begin
-    z_pick = '0;
-    z_set_pick = '0;
-    for (int unsigned index = 0; index < NumLiftSizes; index++) begin
-      z_pick = z_pick | (first_fit[index] ? LiftSize[index] : '0);
-      z_set_pick = z_set_pick | (first_fit[index] ? LiftSet[index] : '0);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state_q == PLAN_LIFT_COMPARE) begin
-      fits_q <= fits;
-    end
-    if (state_q == PLAN_LIFT_SELECT) begin
-      z_q <= z_pick;
-      z_set_q <= z_set_pick;
-    end
-  end
+  sfec_tbcrc_lift u_lift (
+      .clk         (clk),
+      .compare     (state_q == PLAN_LIFT_COMPARE),
+      .select      (state_q == PLAN_LIFT_SELECT),
+      .info_columns(info_columns_q),
+      .k_prime     (k_prime_q),
+      .z           (z_q),
+      .z_set       (z_set_q)
+  );
 
   // BLOCK SIZES
   logic [KWidth-1:0] z_wide;
@@ -403,7 +323,7 @@ module sfec_tbcrc_plan
     if (state_q == PLAN_DIV_SYMBOLS && div_done) begin
       symbols_q <= div_quotient;
     end
-    if (state_q == PLAN_SHARE_START && count_q == CbIndexWidth'(1)) begin
+    if (state_q == PLAN_SHARE_START && count_q == OneBlock) begin
       share_q <= symbols_q;
       extra_q <= '0;
     end else if (state_q == PLAN_DIV_SHARE && div_done) begin
@@ -411,7 +331,7 @@ module sfec_tbcrc_plan
       extra_q <= CbIndexWidth'(div_remainder);
     end
     if (state_q == PLAN_SHARE) begin
-      e_short_q <= CodedBitsWidth'(share_q * NumWidth'(symbol_bits_q));
+      e_short_q <= share_q * NumWidth'(symbol_bits_q);
       last_short_q <= count_q - 1'b1 - extra_q;
     end
     if (state_q == PLAN_LONG) begin
@@ -422,19 +342,7 @@ module sfec_tbcrc_plan
   // CIRCULAR BUFFER START
   logic [StartWidth-1:0] start_point;
 
-  always_comb begin
-    unique case ({
-      base_graph_q, rv_q
-    })
-      3'b001:  start_point = StartWidth'(17);
-      3'b010:  start_point = StartWidth'(33);
-      3'b011:  start_point = StartWidth'(56);
-      3'b101:  start_point = StartWidth'(13);
-      3'b110:  start_point = StartWidth'(25);
-      3'b111:  start_point = StartWidth'(43);
-      default: start_point = '0;
-    endcase
-  end
+  assign start_point = base_graph_q ? Bg2RvStart[rv_q] : Bg1RvStart[rv_q];
 
   always_ff @(posedge clk) begin
     if (state_q == PLAN_LONG) begin
@@ -489,9 +397,9 @@ module sfec_tbcrc_plan
   logic [NcbWidth+2:0] ncb_triple;
 
   assign rows_total = 8'(span_columns_q) + 8'd2;
-  assign rows_info = base_graph_q ? 8'(Bg2InfoColumns) : 8'(Bg1InfoColumns);
-  assign rows_max = base_graph_q ? 8'(Bg2Rows) : 8'(Bg1Rows);
-  assign ncb_triple = (NcbWidth + 3)'(ncb_q) + (NcbWidth + 3)'({ncb_q, 1'b0}) + (NcbWidth + 3)'(255);
+  assign rows_info  = base_graph_q ? 8'(Bg2InfoColumns) : 8'(Bg1InfoColumns);
+  assign rows_max   = base_graph_q ? 8'(Bg2Rows) : 8'(Bg1Rows);
+  assign ncb_triple = (NcbWidth + 3)'(ncb_q) + (NcbWidth + 3)'({ncb_q, 1'b0}) + BeatRounding;
 
   always_ff @(posedge clk) begin
     if (state_q == PLAN_DIV_ROWS && div_done) begin
@@ -520,46 +428,35 @@ module sfec_tbcrc_plan
     div_request = 1'b0;
     div_numerator = '0;
     div_denominator = '0;
-    unique case (state_q)
-      PLAN_SEGMENT: begin
-        div_request = segmented;
-        div_numerator = NumWidth'(b_q);
-        div_denominator = DenWidth'(block_max) - DenWidth'(24);
-      end
-      PLAN_SPLIT: begin
-        div_request = 1'b1;
-        div_numerator = NumWidth'(b_q);
-        div_denominator = DenWidth'(count_q);
-      end
-      PLAN_SIZES: begin
-        div_request = limited_check;
-        div_numerator = lbrm_numerator_q;
-        div_denominator = DenWidth'({count_q, 1'b0});
-      end
-      PLAN_SPAN_CHECK: begin
-        div_request = 1'b1;
-        div_numerator = coded_bits_q[NumWidth-1:0];
-        div_denominator = DenWidth'(symbol_bits_q);
-      end
-      PLAN_SHARE_START: begin
-        div_request = (count_q != CbIndexWidth'(1));
-        div_numerator = symbols_q;
-        div_denominator = DenWidth'(count_q);
-      end
-      PLAN_START: begin
-        div_request = limited_q && (start_factor_q != '0);
-        div_numerator = start_numerator_q;
-        div_denominator = n_q;
-      end
-      PLAN_ROWS_START: begin
-        div_request = 1'b1;
-        div_numerator = NumWidth'(span_q);
-        div_denominator = DenWidth'(z_q);
-      end
-      default: begin
-        div_request = 1'b0;
-      end
-    endcase
+    if (state_q == PLAN_SEGMENT) begin
+      div_request = segmented;
+      div_numerator = NumWidth'(b_q);
+      div_denominator = DenWidth'(block_max) - CbCrcDivisor;
+    end else if (state_q == PLAN_SPLIT) begin
+      div_request = 1'b1;
+      div_numerator = NumWidth'(b_q);
+      div_denominator = DenWidth'(count_q);
+    end else if (state_q == PLAN_SIZES) begin
+      div_request = limited_check;
+      div_numerator = lbrm_numerator_q;
+      div_denominator = DenWidth'({count_q, 1'b0});
+    end else if (state_q == PLAN_SPAN_CHECK) begin
+      div_request = 1'b1;
+      div_numerator = coded_bits_q[NumWidth-1:0];
+      div_denominator = DenWidth'(symbol_bits_q);
+    end else if (state_q == PLAN_SHARE_START) begin
+      div_request = (count_q != OneBlock);
+      div_numerator = symbols_q;
+      div_denominator = DenWidth'(count_q);
+    end else if (state_q == PLAN_START) begin
+      div_request = limited_q && (start_factor_q != '0);
+      div_numerator = start_numerator_q;
+      div_denominator = n_q;
+    end else if (state_q == PLAN_ROWS_START) begin
+      div_request = 1'b1;
+      div_numerator = NumWidth'(span_q);
+      div_denominator = DenWidth'(z_q);
+    end
   end
 
   assign div_start = div_request && div_ready;
@@ -570,7 +467,7 @@ module sfec_tbcrc_plan
     if (div_request && !div_ready) begin
       state_d = state_q;
     end else begin
-      unique case (state_q)
+      case (state_q)
         PLAN_IDLE: begin
           if (accept && !desc.fetch_error) begin
             state_d = PLAN_CHECK;
@@ -622,7 +519,7 @@ module sfec_tbcrc_plan
           end
         end
         PLAN_SHARE_START: begin
-          state_d = (count_q == CbIndexWidth'(1)) ? PLAN_SHARE : PLAN_DIV_SHARE;
+          state_d = (count_q == OneBlock) ? PLAN_SHARE : PLAN_DIV_SHARE;
         end
         PLAN_DIV_SHARE: begin
           if (div_done) begin
@@ -718,7 +615,7 @@ module sfec_tbcrc_plan
   assign plan.rows = rows_q;
   assign plan.max_iter = max_iter_q;
   assign plan.early_term = early_term_q;
-  assign plan.crc_sel = (count_q != CbIndexWidth'(1)) ? CRC_SEL_CB24B :
+  assign plan.crc_sel = (count_q != OneBlock) ? CRC_SEL_CB24B :
       (crc_long_q ? CRC_SEL_TB24A : CRC_SEL_TB16);
   assign plan.harq_combine = combine_q;
   assign plan.harq_writeback = writeback_q;
@@ -734,8 +631,7 @@ module sfec_tbcrc_plan
   assign record_job = job_q;
   assign record_reject = (state_q == PLAN_REJECT);
   assign record_info.num_cb = count_q;
-  assign record_info.tb_bits = (count_q != CbIndexWidth'(1)) ? (k_prime_q - KWidth'(24)) :
-      k_prime_q;
+  assign record_info.tb_bits = (count_q != OneBlock) ? (k_prime_q - CbCrcBits) : k_prime_q;
   assign record_info.crc_sel = crc_long_q ? CRC_SEL_TB24A : CRC_SEL_TB16;
   assign record_info.out_addr = out_addr_q;
   assign record_span = span_q;

@@ -27,6 +27,8 @@ module sfec_tbcrc_wbuf
   localparam int unsigned BurstQueueDepth = 16;
   localparam int unsigned BurstCountWidth = $clog2(BurstQueueDepth + 1);
   localparam int unsigned WriteQueueDepth = 4;
+  localparam int unsigned WriteCountWidth = $clog2(WriteQueueDepth + 1);
+  localparam logic [WriteCountWidth-1:0] WriteQueueFull = WriteCountWidth'(WriteQueueDepth);
   localparam int unsigned OutputDepth = 3;
   localparam int unsigned OutputCountWidth = $clog2(OutputDepth + 1);
   localparam int unsigned PageBeatsLog2 = 12 - BeatBytesLog2;
@@ -101,8 +103,15 @@ module sfec_tbcrc_wbuf
   end
 
   always_ff @(posedge clk) begin
-    if (beat_valid) begin
+    if (!rst_n) begin
+      beats_q <= '0;
+    end else if (beat_valid) begin
       beats_q <= beats_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_valid) begin
       if (!open_q) begin
         start_q <= beat.addr;
         first_byte_q <= beat.block_first ? beat.first_byte : 6'd0;
@@ -156,15 +165,16 @@ module sfec_tbcrc_wbuf
 
   // ADDRESS ISSUE
   // The error flag is sampled when a burst leaves the queue; a presented address is held.
-  logic   aw_valid_q;
+  logic aw_valid_q;
   burst_t aw_q;
-  logic   write_push;
-  logic   write_push_ready;
+  logic write_push;
+  logic [WriteCountWidth-1:0] write_count;
+  logic write_push_ready;
   write_t write_in;
-  logic   drop;
+  logic drop;
 
   assign drop = burst_valid && job_error[burst_head.job];
-  assign burst_pop = burst_valid && !aw_valid_q && write_push_ready;
+  assign burst_pop = burst_valid && !aw_valid_q && (write_count != WriteQueueFull);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -214,10 +224,7 @@ module sfec_tbcrc_wbuf
       .out_valid(write_valid),
       .out_ready(write_pop),
       .out_data (write_head),
-      // Occupancy is not needed because in_ready gates the pop of the burst queue
-      /* verilator lint_off PINCONNECTEMPTY */
-      .count    ()
-      /* verilator lint_on PINCONNECTEMPTY */
+      .count    (write_count)
   );
 
   // DATA READ-OUT

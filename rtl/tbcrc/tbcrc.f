@@ -1,4 +1,5 @@
 rtl/tbcrc/sfec_tbcrc_pkg.sv
+rtl/tbcrc/sfec_tbcrc_lift.sv
 rtl/tbcrc/sfec_tbcrc_plan.sv
 rtl/tbcrc/sfec_tbcrc_emit.sv
 rtl/tbcrc/sfec_tbcrc_table.sv

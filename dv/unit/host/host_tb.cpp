@@ -376,6 +376,7 @@ struct Pipeline {
   bool desc_fire = false;
   bool cpl_fire = false;
   std::unordered_map<uint16_t, Beat> sent;
+  std::unordered_map<uint16_t, uint64_t> sent_cycle;
   uint64_t received = 0;
 
   void reset() {
@@ -383,6 +384,7 @@ struct Pipeline {
     jobs.clear();
     cpl_valid = false;
     sent.clear();
+    sent_cycle.clear();
   }
 
   Beat make_record(uint16_t index, const Beat& desc, bool fetch_error) {
@@ -462,6 +464,7 @@ struct Pipeline {
     }
     if (cpl_fire) {
       sent[jobs.front().index] = jobs.front().record;
+      sent_cycle[jobs.front().index] = cycle;
       jobs.pop_front();
       cpl_valid = false;
     }
@@ -488,6 +491,9 @@ struct CplServer {
   int latency_min = 1;
   int latency_max = 30;
   bool reorder = false;
+  int hold_ring = -1;              // responses of this ring are held back
+  bool hold_after_error = false;   // hold a ring's responses once it gets an error
+  int fail_latency = 0;            // response latency of a failing record, 0 for the usual
   std::deque<std::pair<uint64_t, uint8_t>> addresses;  // accepted AW waiting for W
   std::vector<PendingWrite> responses;
   std::set<std::pair<int, uint16_t>> fail_records;
@@ -509,8 +515,12 @@ struct CplServer {
     top->cpl_aw_ready = chance(aw_ready_probability);
     top->cpl_w_ready = chance(w_ready_probability);
     b_valid = false;
-    if (!responses.empty()) {
-      size_t pick = reorder ? size_t(uniform(0, int(responses.size()) - 1)) : 0;
+    std::vector<size_t> eligible;
+    for (size_t entry = 0; entry < responses.size(); entry++) {
+      if (responses[entry].ring != hold_ring) eligible.push_back(entry);
+    }
+    if (!eligible.empty()) {
+      size_t pick = eligible[reorder ? size_t(uniform(0, int(eligible.size()) - 1)) : 0];
       if (responses[pick].due <= cycle && chance(0.8)) {
         b_valid = true;
         b_write = responses[pick];
@@ -555,10 +565,15 @@ struct CplServer {
       } else {
         CHECK(write.data == sent->second, "ring %d completion %u content differs", write.ring,
               write.index);
+        CHECK(pipelines[write.ring].sent_cycle[write.index] <= state.halt_cycle,
+              "ring %d completion %u arrived after the halt and was written", write.ring,
+              write.index);
       }
       write.error = fail_records.count({write.ring, write.index}) != 0;
       if (write.error) fail_records.erase({write.ring, write.index});
-      write.due = cycle + uint64_t(uniform(latency_min, latency_max));
+      write.due = cycle + uint64_t(write.error && fail_latency != 0
+                                       ? fail_latency
+                                       : uniform(latency_min, latency_max));
       responses.push_back(write);
     }
   }
@@ -568,6 +583,7 @@ struct CplServer {
       if (b_write.error) {
         error_cycle[b_write.ring] = cycle;
         rings[b_write.ring].halt_cycle = cycle;
+        if (hold_after_error) hold_ring = b_write.ring;
       } else {
         memory[b_write.addr] = b_write.data;
         acked[b_write.ring][b_write.index] = cycle;
@@ -614,12 +630,32 @@ StatusDriver status_driver;
 bool in_reset = false;
 uint64_t reset_edges = 0;
 
+bool reset_junk = false;  // inputs toggle at random while the block is in reset
+
+void drive_junk() {
+  top->s_axil_awvalid = chance(0.5);
+  top->s_axil_awaddr = uint32_t(uniform(0, 0xFFF));
+  top->s_axil_wvalid = chance(0.5);
+  top->s_axil_wdata = uint32_t(rng());
+  top->s_axil_arvalid = chance(0.5);
+  top->s_axil_araddr = uint32_t(uniform(0, 0xFFF));
+  top->fetch_rsp_valid = chance(0.5);
+  top->fetch_rsp_last = chance(0.5);
+  top->fetch_rsp_error = chance(0.5);
+  top->cpl_valid = uint32_t(uniform(0, 15));
+  for (int word = 0; word < kRings * kBeatWords; word++) top->cpl_record[word] = uint32_t(rng());
+  top->cpl_b_valid = chance(0.5);
+  top->cpl_b_tag = uint32_t(uniform(0, 255));
+  top->cpl_b_error = chance(0.5);
+}
+
 void drive_all() {
   axil.drive();
   fetch.drive();
   cpl_server.drive();
   for (auto& pipeline : pipelines) pipeline.drive();
   status_driver.drive();
+  if (reset_junk) drive_junk();
 }
 
 void check_reset_outputs() {
@@ -630,6 +666,7 @@ void check_reset_outputs() {
           "memory client valid in reset");
     CHECK(top->desc_valid == 0, "descriptor valid in reset");
     CHECK(top->cpl_ready == 0, "completion ready in reset");
+    CHECK(!top->fetch_rsp_ready, "fetch response ready in reset");
     CHECK(!top->s_axil_bvalid && !top->s_axil_rvalid, "register response in reset");
   }
 }
@@ -721,13 +758,21 @@ void reset_models() {
   }
 }
 
+// Inputs carry junk in every reset cycle but the last
 void apply_reset(int cycles) {
   top->rst_n = 0;
   in_reset = true;
   reset_edges = 0;
   reset_models();
+  reset_junk = cycles > 1;
   drive_all();
-  wait_cycles(cycles);
+  for (int step = 0; step < cycles; step++) {
+    if (step == cycles - 1) {
+      reset_junk = false;
+      drive_all();
+    }
+    tick();
+  }
   in_reset = false;
   top->rst_n = 1;
 }
@@ -861,7 +906,12 @@ void run_traffic(const std::vector<int>& active, uint64_t target, uint64_t limit
 
 bool idle(const std::vector<int>& active) {
   if (top->fetch_req_valid || !fetch.bursts.empty()) return false;
-  if (!cpl_server.responses.empty() || !cpl_server.addresses.empty()) return false;
+  if (!cpl_server.addresses.empty()) return false;
+  for (const PendingWrite& write : cpl_server.responses) {
+    for (int ring : active) {
+      if (write.ring == ring) return false;
+    }
+  }
   for (int ring : active) {
     const Pipeline& pipeline = pipelines[ring];
     if (pipeline.next_index != rings[ring].fetch_next) return false;
@@ -1244,48 +1294,81 @@ void test_index_wrap() {
   check_slots_clean(3);
 }
 
-void test_completion_error() {
-  set_phase("completion error");
+// A slow failure leaves later records written and awaiting responses when the ring halts,
+// a fast one leaves later jobs still in the pipeline
+void test_completion_error(int ring, bool slow) {
+  set_phase(slow ? "slow completion error" : "fast completion error");
   setup_four_rings();
   set_models(0.7, 30, 30, 40);
   reg_write(SFEC_IRQ_ENABLE, 0xF);
   run_traffic({0, 1, 2, 3}, 20, 100000);
   drain({0, 1, 2, 3});
 
-  // Record 5 of the next batch on ring 0 fails
-  const int ring = 0;
   uint16_t failed = uint16_t(rings[ring].prod + 5);
   cpl_server.fail_records.insert({ring, failed});
   cpl_server.error_cycle[ring] = 0;
+  cpl_server.fail_latency = slow ? 300 : 0;
+  cpl_server.hold_after_error = slow;
   post(ring, 30);
-  for (int other = 1; other < kRings; other++) post(other, 3);
+  std::vector<int> others;
+  for (int other = 0; other < kRings; other++) {
+    if (other != ring) others.push_back(other);
+  }
+  for (int other : others) post(other, 3);
   wait_until([&] { return cpl_server.error_cycle[ring] != 0; }, 50000, "the failed write");
   uint64_t error_cycle = cpl_server.error_cycle[ring];
+  cpl_server.fail_latency = 0;
+  cpl_server.hold_after_error = false;
   wait_cycles(2);
   CHECK(rings[ring].halt_cycle == error_cycle, "halt not recorded");
-  CHECK((top->irq & 1) == 1, "irq of the halted ring is low");
+  CHECK(((top->irq >> ring) & 1) == 1, "irq of the halted ring is low");
   expect_reg(SFEC_STATUS, 1u << ring, "STATUS error bit");
   uint32_t ring_status = reg_read(ring_reg(ring, SFEC_RING_STATUS));
   CHECK(ring_status & SFEC_RING_STATUS_ERROR, "RING_STATUS %x after the error", ring_status);
 
   // Records still in flight are taken and dropped, CPL_PROD stays at the failed one
-  drain({1, 2, 3});
+  drain(others);
   wait_until([&] { return pipelines[ring].jobs.empty() && !pipelines[ring].cpl_valid; }, 50000,
              "the halted pipeline to drain");
-  wait_until([&] { return cpl_server.responses.empty(); }, 5000, "write responses");
-  wait_cycles(5);
+  wait_cycles(20);
   expect_reg(ring_reg(ring, SFEC_RING_CPL_PROD), failed, "CPL_PROD of the halted ring");
   uint32_t desc_cons = reg_read(ring_reg(ring, SFEC_RING_DESC_CONS));
   CHECK(desc_cons == rings[ring].fetch_next, "DESC_CONS %u, fetched up to %u", desc_cons,
         rings[ring].fetch_next);
-  // Other rings carry on
-  run_traffic({1, 2, 3}, 30, 100000);
-  drain({1, 2, 3});
+  CHECK(uint16_t(desc_cons - failed) > 1, "no record after the failed one was in flight");
 
-  // Recovery: clear the error, disable, wait for idle, reset the indices
+  // Writes issued before the halt still await their responses, so the ring stays busy
+  reg_write(ring_reg(ring, SFEC_RING_CTRL), 0x100);
+  if (slow) {
+    size_t held = 0;
+    for (const PendingWrite& write : cpl_server.responses) held += write.ring == ring;
+    CHECK(held > 0, "no completion write of the halted ring outstanding");
+    ring_status = reg_read(ring_reg(ring, SFEC_RING_STATUS));
+    CHECK(ring_status == (SFEC_RING_STATUS_ERROR | SFEC_RING_STATUS_BUSY),
+          "RING_STATUS %x with writes outstanding", ring_status);
+    reg_write(ring_reg(ring, SFEC_RING_CMD), SFEC_RING_CMD_RESET_IDX);
+    expect_reg(ring_reg(ring, SFEC_RING_CPL_PROD), failed, "CPL_PROD after CMD[0] while busy");
+  }
+  cpl_server.hold_ring = -1;
+  wait_until([&] { return cpl_server.responses.empty(); }, 5000, "write responses");
+  wait_cycles(5);
+  expect_reg(ring_reg(ring, SFEC_RING_CPL_PROD), failed, "CPL_PROD after the later responses");
+
+  // Other rings carry on
+  run_traffic(others, 30, 100000);
+  drain(others);
+
+  // With every record consumed the error bit alone holds the interrupt
+  consume(ring);
+  wait_cycles(2);
+  CHECK(((top->irq >> ring) & 1) == 1, "irq of the halted ring dropped with its error set");
+  expect_reg(SFEC_IRQ_STATUS, 1u << ring, "IRQ_STATUS of the halted ring");
+
+  // Recovery: clear the error, wait for idle, reset the indices
   reg_write(ring_reg(ring, SFEC_RING_CMD), SFEC_RING_CMD_CLEAR_ERR);
   expect_reg(SFEC_STATUS, 0, "STATUS after CMD[1]");
-  reg_write(ring_reg(ring, SFEC_RING_CTRL), 0x100);
+  wait_cycles(2);
+  CHECK(((top->irq >> ring) & 1) == 0, "irq of the halted ring high after CMD[1]");
   wait_until(
       [&] { return (reg_read(ring_reg(ring, SFEC_RING_STATUS)) & SFEC_RING_STATUS_BUSY) == 0; },
       10000, "the halted ring to go idle");
@@ -1295,13 +1378,54 @@ void test_completion_error() {
   expect_reg(ring_reg(ring, SFEC_RING_DESC_PROD), 0, "DESC_PROD after recovery");
   expect_reg(ring_reg(ring, SFEC_RING_CPL_CONS), 0, "CPL_CONS after recovery");
   wait_cycles(2);
-  CHECK((top->irq & 1) == 0, "irq of the recovered ring is high");
+  CHECK(((top->irq >> ring) & 1) == 0, "irq of the recovered ring is high");
 
   // The ring runs again
-  setup_ring(ring, 0x0510000000ull, 0x0520000000ull, 4, 2);
-  run_traffic({0, 1}, 50, 100000);
-  drain({0, 1});
-  check_slots_clean(0);
+  setup_ring(ring, 0x0510000000ull + (uint64_t(ring) << 28), 0x0520000000ull, 4, 2);
+  run_traffic({ring, others[0]}, 50, 100000);
+  drain({ring, others[0]});
+  check_slots_clean(ring);
+}
+
+// Software refills descriptor slots as soon as they are fetched but reads completions late,
+// breaking the DESC_PROD - CPL_CONS rule, so only the completion-slot rule holds the fetch back
+void test_slot_rule() {
+  set_phase("completion slot rule");
+  const int ring = 2;
+  setup_ring(ring, 0x0600000000ull, 0x0600010000ull, 3, 4);
+  set_models(0.8, 5, 10, 10);
+  const uint64_t target = 400;
+  uint64_t posted_total = 0;
+  unsigned stops = 0;
+  for (int round = 1; rings[ring].consumed < target; round++) {
+    Ring& state = rings[ring];
+    // A slot is refilled only once its descriptor reached the pipeline, because a slot
+    // rewritten while its fetch is in flight may be read with either content
+    wait_cycles(uniform(0, 20));
+    unsigned room = state.size() - uint16_t(state.prod - pipelines[ring].next_index);
+    unsigned count = unsigned(std::min<uint64_t>(room, target - posted_total));
+    if (count != 0) {
+      for (unsigned offset = 0; offset < count; offset++) {
+        uint16_t index = uint16_t(state.prod + offset);
+        Beat desc = make_descriptor(ring, index, uint32_t(serial_counter++));
+        state.posted[index] = desc;
+        memory[state.desc_beat(index)] = desc;
+      }
+      state.prod = uint16_t(state.prod + count);
+      posted_total += count;
+      reg_write(ring_reg(ring, SFEC_RING_DESC_PROD), state.prod);
+    }
+    if (round % 4 == 0 || posted_total == target) {
+      // The fetch runs up to the last slot whose completion is consumed
+      uint16_t ahead = uint16_t(state.prod - state.cons);
+      uint16_t limit = ahead > state.size() ? uint16_t(state.cons + state.size()) : state.prod;
+      wait_until([&] { return rings[ring].fetch_next == limit; }, 10000, "the fetch to reach its limit");
+      if (ahead > state.size()) stops++;
+      consume(ring);
+    }
+  }
+  CHECK(stops > 10, "the completion-slot rule held the fetch only %u times", stops);
+  drain({ring});
 }
 
 void test_disable() {
@@ -1350,7 +1474,7 @@ void test_reset_in_traffic() {
     set_models(0.7, 30, 40, 30);
     for (int ring = 0; ring < kRings; ring++) post(ring, 20);
     wait_cycles(uniform(20, 300));
-    apply_reset(uniform(1, 5));
+    apply_reset(trial == 0 ? 1 : uniform(2, 6));
 
     // First cycle after reset: a read and a write are presented at once
     set_phase("first cycle after reset");
@@ -1407,7 +1531,9 @@ int main(int argc, char** argv) {
   test_fetch_error();
   test_interrupts();
   test_disable();
-  test_completion_error();
+  test_slot_rule();
+  test_completion_error(0, true);
+  test_completion_error(2, false);
   test_wrr({3, 1, 5, 2});
   test_wrr({0, 7, 2, 4});
   test_index_wrap();

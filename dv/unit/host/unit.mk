@@ -1,10 +1,8 @@
 TESTS += test-host
 
 HOST_BUILD := build/host
-HOST_SOURCES := rtl/pkg/sfec_pkg.sv $(shell cat rtl/common/common.f) rtl/intf/sfec_axil_if.sv \
-	rtl/intf/sfec_dma_rd_if.sv rtl/intf/sfec_dma_wr_if.sv rtl/intf/sfec_desc_if.sv \
-	rtl/intf/sfec_cpl_if.sv rtl/intf/sfec_status_if.sv $(shell cat rtl/host/host.f) \
-	dv/unit/host/sfec_host_tb.sv
+HOST_SOURCES := $(shell $(PYTHON) dv/scripts/flist.py dv/unit/host/host_tb.f)
+HOST_SEEDS := 1 2 3
 
 $(HOST_BUILD)/obj/Vsfec_host_tb: $(HOST_SOURCES) dv/unit/host/host_tb.cpp include/sfec_regs.h
 	mkdir -p $(HOST_BUILD)
@@ -14,4 +12,8 @@ $(HOST_BUILD)/obj/Vsfec_host_tb: $(HOST_SOURCES) dv/unit/host/host_tb.cpp includ
 		|| (cat $(HOST_BUILD)/build.log; exit 1)
 
 test-host: $(HOST_BUILD)/obj/Vsfec_host_tb
-	$(HOST_BUILD)/obj/Vsfec_host_tb +verilator+rand+reset+2 +verilator+seed+1 +seed=1
+	for seed in $(HOST_SEEDS); do \
+		$(HOST_BUILD)/obj/Vsfec_host_tb +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
+			> $(HOST_BUILD)/run_$$seed.log 2>&1 || { tail -30 $(HOST_BUILD)/run_$$seed.log; exit 1; }; \
+		tail -1 $(HOST_BUILD)/run_$$seed.log; \
+	done

@@ -1,14 +1,13 @@
-"""Decode jobs for the sfec_tbcrc unit test, with expected commands, payload and completions.
-
-Expected values follow the LDPC decode job rules of doc/interface.rst. Segmentation and
-per-block E are cross-checked against py3gpp where py3gpp covers the case.
-"""
-
 import argparse
-import math
+import os
+import struct
+import sys
 
 import numpy as np
 from py3gpp import nrCodeBlockSegmentLDPC, nrCRCDecode, nrCRCEncode, nrDLSCHInfo, nrRateMatchLDPC
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+import sfec_model  # noqa: E402
 
 TBS_MAX = 1277992
 LIFT_SIZES = sorted(a << j for a in (2, 3, 5, 7, 9, 11, 13, 15) for j in range(8) if a << j <= 384)
@@ -83,7 +82,7 @@ def plan(d):
             position += 1
         return position
 
-    span = max(reach(x) for x in e)
+    span = max(reach(x) for x in set(e))
     if d["combine"]:
         span = max(span, d["harq_span"])
     info_columns = 22 if bg == 0 else 10
@@ -113,11 +112,25 @@ def cross_check(d, p):
         for r in (0, p["c"] - 1):
             positions = np.arange(p["n"])
             positions[p["kp"] - 2 * p["z"]:p["k"] - 2 * p["z"]] = -1
-            picked = nrRateMatchLDPC(positions[:, None], p["e"][r] * p["c"], d["rv"], modulation,
-                                     1)[:p["e"][r]]
+            picked = nrRateMatchLDPC(positions[:, None], p["e"][r], d["rv"], modulation, 1)
             wraps = p["e"][r] > p["ncb"] - (p["k"] - p["kp"]) or picked.min() < p["k0"]
             expected = p["ncb"] if wraps else int(picked.max()) + 1
             assert expected <= p["span"]
+            assert r != p["c"] - 1 or d["combine"] or expected == p["span"]
+
+
+def model_check(d, p, words):
+    """Compares the plan with the reference model's planner on the same descriptor bytes."""
+    ref = sfec_model.plan(struct.pack("<16I", *words))
+    assert bool(ref["valid"]) == (p is not None), (d, ref["reason"])
+    if p is None:
+        return
+    assert (ref["c"], ref["k_prime"], ref["z"], ref["k"], ref["ncb"], ref["new_span"], ref["rows"],
+            ref["stride_beats"], ref["crc_sel"]) == (p["c"], p["kp"], p["z"], p["k"], p["ncb"],
+                                                   p["span"], p["rows"], p["stride"],
+                                                   p["crc_sel"]), (d, ref)
+    assert [b["e"] for b in ref["blocks"]] == p["e"]
+    assert all(b["k0"] == p["k0"] for b in ref["blocks"])
 
 
 def random_descriptor(rng, kind):
@@ -200,6 +213,31 @@ def break_descriptor(rng, d):
     return d
 
 
+POLYS = {"24A": (0x864CFB, 24), "24B": (0x800063, 24), "16": (0x1021, 16)}
+
+
+def crc_table(poly, width):
+    table = []
+    for byte in range(256):
+        state = byte << (width - 8)
+        for _ in range(8):
+            state = (state << 1) ^ (poly if state >> (width - 1) & 1 else 0)
+        table.append(state & ((1 << width) - 1))
+    return table
+
+
+TABLES = {name: crc_table(*value) for name, value in POLYS.items()}
+
+
+def crc_bytes(data, name):
+    """CRC of a byte string, MSB first, zero start, as TS 38.212 section 5.1 attaches it."""
+    width = POLYS[name][1]
+    table, state, mask = TABLES[name], 0, (1 << width) - 1
+    for byte in data:
+        state = ((state << 8) & mask) ^ table[(state >> (width - 8)) ^ byte]
+    return state
+
+
 def crc_passes(bits, poly):
     return not np.any(np.asarray(nrCRCDecode(bits, poly)[1]))
 
@@ -255,6 +293,8 @@ def main():
         lines.append(f"job {int(fetch_error)} {ring_index & 0xFFFF} {inject}")
         words = [0] * 16 if fetch_error else descriptor_words(d, rng, rng.random() < 0.3)
         lines.append("desc " + " ".join(f"{w:08x}" for w in words))
+        if not fetch_error:
+            model_check(d, p, words)
         if fetch_error or p is None:
             status = "FETCH_ERROR" if fetch_error else "INVALID_PARAM"
             cookie = 0 if fetch_error else d["cookie"]
@@ -267,25 +307,37 @@ def main():
         c, kp, crc_len = p["c"], p["kp"], p["crc_len"]
 
         # TRANSPORT BLOCK
-        payload = rng.integers(0, 2, d["tbs"])
-        tb = nrCRCEncode(payload, "24A" if crc_len == 24 else "16")[:, 0]
-        blocks = nrCodeBlockSegmentLDPC(tb, d["bg"] + 1)
-        assert blocks.shape[1] == c and blocks.shape[0] == p["k"]
-        decoded = [blocks[:kp, r].astype(np.uint8).copy() for r in range(c)]
+        # Segmentation and CRCs run on bytes; py3gpp repeats them bit by bit on small TBs.
+        tb_poly = "24A" if crc_len == 24 else "16"
+        payload = rng.integers(0, 256, d["tbs"] // 8, dtype=np.uint8).tobytes()
+        tb = payload + crc_bytes(payload, tb_poly).to_bytes(crc_len // 8, "big")
+        tb_bits = kp - 24 if c > 1 else kp
+        chunk = tb_bits // 8
+        if c > 1:
+            blocks = [tb[r * chunk:(r + 1) * chunk] for r in range(c)]
+            blocks = [x + crc_bytes(x, "24B").to_bytes(3, "big") for x in blocks]
+        else:
+            blocks = [tb]
+        if p["b"] <= 24000:
+            bits = np.unpackbits(np.frombuffer(payload, dtype=np.uint8)).astype(int)
+            reference = nrCodeBlockSegmentLDPC(nrCRCEncode(bits, tb_poly)[:, 0], d["bg"] + 1)
+            assert reference.shape == (p["k"], c)
+            for r in range(c):
+                assert bits_to_bytes(reference[:kp, r]) == blocks[r]
+        decoded = [bytearray(x) for x in blocks]
         if rng.random() < 0.25:
             for _ in range(int(rng.integers(1, 3))):
                 r = int(rng.integers(c))
-                decoded[r][int(rng.integers(kp))] ^= 1
+                decoded[r][int(rng.integers(kp // 8))] ^= 1 << int(rng.integers(8))
         iterations = [int(rng.integers(1, d["max_iter"] + 1)) for _ in range(c)]
 
         # EXPECTED RESULT
-        tb_bits = kp - 24 if c > 1 else kp
-        received = np.concatenate([x[:tb_bits] for x in decoded])
-        tb_ok = int(crc_passes(received, "24A" if crc_len == 24 else "16"))
-        if c > 1:
-            cb_ok = [int(crc_passes(x, "24B")) for x in decoded]
-        else:
-            cb_ok = [tb_ok]
+        received = b"".join(bytes(x[:chunk]) for x in decoded)
+        tb_ok = int(crc_bytes(received, tb_poly) == 0)
+        cb_ok = [int(crc_bytes(bytes(x), "24B") == 0) for x in decoded] if c > 1 else [tb_ok]
+        if p["b"] <= 24000:
+            received_bits = np.unpackbits(np.frombuffer(received, dtype=np.uint8)).astype(int)
+            assert tb_ok == int(crc_passes(received_bits, tb_poly))
         bitmap = sum(bit << r for r, bit in enumerate(cb_ok))
         if inject in (INJECT_LLR, INJECT_HARQ_READ, INJECT_PAYLOAD):
             status = "AXI_ERROR"
@@ -316,14 +368,12 @@ def main():
         # BLOCKS
         lines.append(f"blocks {c}")
         for r in range(c):
-            padded = np.zeros(64 * -(-kp // 64), dtype=np.uint8)
-            padded[:kp] = decoded[r]
-            words64 = bits_to_bytes(padded).hex()
-            chunks = [words64[i:i + 16] for i in range(0, len(words64), 16)]
+            padded = bytes(decoded[r]) + bytes(-len(decoded[r]) % 8)
+            chunks = [padded[i:i + 8].hex() for i in range(0, len(padded), 8)]
             lines.append(f"block {r} {iterations[r]} {len(chunks)} " + " ".join(chunks))
 
         # PAYLOAD
-        data = bits_to_bytes(received[:d["tbs"]])
+        data = received[:d["tbs"] // 8]
         lines.append(f"payload {d['out_addr']:x} {len(data)} {data.hex()}")
         out_addr += len(data) + int(rng.integers(0, 300))
     with open(args.out, "w") as handle:
