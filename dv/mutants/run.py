@@ -1,58 +1,141 @@
 import argparse
+import concurrent.futures
+import os
 import pathlib
+import re
 import shutil
+import signal
 import subprocess
+import time
 
 parser = argparse.ArgumentParser(description="Apply each planted fault to a copy and run its test")
 parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
+parser.add_argument("--results", help="results file (default: build/mutants/results-<units>.tsv)")
 parser.add_argument("--units", nargs="*", help="only these units")
-parser.add_argument("--timeout", type=int, default=1200)
+parser.add_argument("--ids", nargs="*", help="only these rows")
+parser.add_argument("--jobs", type=int, default=3)
+parser.add_argument("--timeout", type=int, help="seconds per run (default: three times the clean run)")
+parser.add_argument("--keep", action="store_true", help="keep the copies")
 args = parser.parse_args()
 
 root = pathlib.Path.cwd()
-rows = [line.split("\t") for line in pathlib.Path(args.table).read_text().splitlines()[1:] if line]
-killed = survived = broken = 0
-for ident, unit, path, number, _kind, old, new, test in rows:
-    if args.units and unit not in args.units:
-        continue
-    copy = root / "build" / "mutants" / ident
-    shutil.rmtree(copy, ignore_errors=True)
-    shutil.copytree(root, copy, ignore=shutil.ignore_patterns("build", ".git"))
+work = root / "build" / "mutants"
+name = "-".join(args.units or ["all"])
+rows = [line.split("\t") for line in pathlib.Path(args.table).read_text().splitlines()[2:] if line]
+rows = [row for row in rows if (not args.units or row[1] in args.units)
+        and (not args.ids or row[0] in args.ids)]
+if not rows:
+    raise SystemExit("mutants: no rows drawn for these units")
+waivers = {}
+if pathlib.Path(args.waivers).is_file():
+    for line in pathlib.Path(args.waivers).read_text().splitlines()[1:]:
+        ident, basis, reason = line.split("\t")
+        waivers[ident] = (basis, reason)
+environment = {key: value for key, value in os.environ.items()
+               if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+
+
+def copy_tree(destination):
+    shutil.rmtree(destination, ignore_errors=True)
+    shutil.copytree(root, destination, symlinks=True,
+                    ignore=lambda folder, names: [name for name in names if folder == str(root)
+                                                  and name in ("build", ".git")])
+
+
+def run_make(copy, target, limit):
+    """Return the exit code of make, or None when it ran past the limit."""
+    with (copy / f"{target}.log").open("w") as log:
+        process = subprocess.Popen(["make", "--no-print-directory", target], cwd=copy, stdout=log,
+                                   stderr=subprocess.STDOUT, env=environment, start_new_session=True)
+        try:
+            return process.wait(timeout=limit)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
+def build_failed(copy, test):
+    logs = (copy / "build" / test.removeprefix("test-")).glob("**/build.log")
+    return any("%Error" in log.read_text() or ": error:" in log.read_text() for log in logs)
+
+
+# CLEAN COPY
+# The model library is built once and shared by every copy through a link.
+base = work / f"base-{name}"
+copy_tree(base)
+if run_make(base, "model-lib", 600) != 0:
+    raise SystemExit("mutants: the reference model library does not build")
+limits = {}
+tests = sorted({row[7] for row in rows})
+with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+    for test, (code, seconds) in zip(tests, pool.map(
+            lambda test: (lambda start: (run_make(base, test, 1800), time.time() - start))(time.time()),
+            tests)):
+        print(f"clean {test}: {'passes' if code == 0 else 'FAILS'} in {seconds:.0f} s", flush=True)
+        limits[test] = (args.timeout or max(300, 3 * int(seconds))) if code == 0 else None
+
+
+# MUTANTS
+def run_mutant(row):
+    ident, _unit, path, number, _kind, old, new, test = row[:8]
+    if limits[test] is None:
+        return "no-verdict", 0, "clean run fails"
+    copy = work / ident
+    copy_tree(copy)
+    (copy / "build").mkdir()
+    (copy / "build" / "model").symlink_to(base / "build" / "model")
     target = copy / path
     lines = target.read_text().splitlines(keepends=True)
-    line = lines[int(number) - 1]
-    if old not in line:
-        print(f"{ident} GONE line no longer holds the drawn text")
-        broken += 1
-        continue
-    indent = line[:len(line) - len(line.lstrip())]
-    lines[int(number) - 1] = indent + new + "\n"
-    target.write_text("".join(lines))
-    log = copy / "mutant.log"
-    files = subprocess.run(["python3", "dv/scripts/flist.py", "rtl/sfec_sim.f"], cwd=copy,
-                           capture_output=True, text=True).stdout.split()
-    build = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                            "--top-module", "sfec_top", "rtl/lint.vlt", *files], cwd=copy,
-                           capture_output=True, text=True)
-    if build.returncode != 0:
-        broken += 1
-        print(f"{ident} DOES NOT BUILD {path}:{number}")
+    code = [line.split("//")[0].strip() for line in lines]
+    found = [int(number) - 1] if code[int(number) - 1:int(number)] == [old] else [
+        index for index, text in enumerate(code) if text == old]
+    if len(found) != 1:
         shutil.rmtree(copy, ignore_errors=True)
-        continue
-    try:
-        with log.open("w") as out:
-            result = subprocess.run(["make", "--no-print-directory", test], cwd=copy, stdout=out,
-                                    stderr=subprocess.STDOUT, timeout=args.timeout)
-        if result.returncode == 0:
-            survived += 1
-            print(f"{ident} SURVIVED {unit} {path}:{number} ({test})")
-        else:
-            killed += 1
-            print(f"{ident} killed by {test}")
-    except subprocess.TimeoutExpired:
-        broken += 1
-        print(f"{ident} TIME-OUT (not a kill)")
-    shutil.rmtree(copy, ignore_errors=True)
+        return "gone", 0, "line no longer in the file"
+    line = lines[found[0]]
+    lines[found[0]] = line[:len(line) - len(line.lstrip())] + new + "\n"
+    target.write_text("".join(lines))
+    start = time.time()
+    result = run_make(copy, test, limits[test])
+    seconds = time.time() - start
+    if result is None:
+        verdict, note = "no-verdict", f"time-out after {limits[test]} s"
+    elif result == 0:
+        verdict, note = "survived", waivers.get(ident, ("", ""))[1]
+    elif build_failed(copy, test):
+        verdict, note = "no-build", ""
+    else:
+        log = (copy / f"{test}.log").read_text().splitlines() or [""]
+        first = next((text for text in log if re.search(r"error|fail|mismatch|watchdog|timeout|"
+                                                        r"expected", text, re.IGNORECASE)), log[-1])
+        verdict, note = "killed", first.strip()[:200]
+    if not args.keep:
+        shutil.rmtree(copy, ignore_errors=True)
+    return verdict, seconds, note
 
-print(f"{killed} killed, {survived} survived, {broken} not run to a verdict")
-raise SystemExit(1 if survived or broken else 0)
+
+results = []
+with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+    for row, (verdict, seconds, note) in zip(rows, pool.map(run_mutant, rows)):
+        print(f"{row[0]} {row[1]} {verdict} ({seconds:.0f} s) {note}", flush=True)
+        results.append(f"{row[0]}\t{row[1]}\t{row[7]}\t{verdict}\t{seconds:.0f}\t{note}")
+
+output = pathlib.Path(args.results or work / f"results-{name}.tsv")
+output.parent.mkdir(parents=True, exist_ok=True)
+output.write_text("id\tunit\ttest\tverdict\tseconds\tnote\n"
+                                      + "".join(f"{line}\n" for line in results))
+
+# VERDICT
+# A survivor passes only with a waiver; at most two waivers may rest on an argument alone.
+verdicts = [line.split("\t") for line in results]
+unexplained = [v[0] for v in verdicts if v[3] == "survived" and v[0] not in waivers]
+unrun = [v[0] for v in verdicts if v[3] in ("no-verdict", "no-build", "gone")]
+argued = [ident for ident, (basis, _reason) in waivers.items() if basis != "eqy"]
+killed = sum(v[3] == "killed" for v in verdicts)
+print(f"{killed} killed, {len(verdicts) - killed - len(unrun)} survived "
+      f"({len(unexplained)} unexplained), {len(unrun)} without a verdict: {' '.join(unrun)}")
+if len(argued) > 2:
+    print(f"more than two argued waivers: {' '.join(argued)}")
+raise SystemExit(1 if unexplained or unrun or len(argued) > 2 else 0)
