@@ -281,7 +281,6 @@ module sfec_dma_chk
   // W follows AW order across IDs, B follows AW order within an ID.
   logic      [AxiIdWidth-1:0] aw_id_list    [ListDepth];
   logic      [           7:0] aw_len_list   [ListDepth];
-  addr_t                      aw_addr_list  [ListDepth];
   list_ptr_t                  aw_tail_q;
   list_ptr_t                  w_head_q;
   logic      [   ListWidth:0] w_waiting_q;
@@ -308,10 +307,9 @@ module sfec_dma_chk
       for (int unsigned id = 0; id < NumIds; id++) b_due_q[id] <= '0;
     end else begin
       if (aw_fire) begin
-        aw_id_list[aw_tail_q]   <= axi.awid;
-        aw_len_list[aw_tail_q]  <= axi.awlen;
-        aw_addr_list[aw_tail_q] <= axi.awaddr;
-        aw_tail_q               <= aw_tail_q + 1'b1;
+        aw_id_list[aw_tail_q]  <= axi.awid;
+        aw_len_list[aw_tail_q] <= axi.awlen;
+        aw_tail_q              <= aw_tail_q + 1'b1;
       end
       w_waiting_q <= w_waiting_q + (ListWidth + 1)'(aw_fire)
           - (ListWidth + 1)'(w_fire && w_waiting_q != '0 && w_final_beat);
@@ -350,36 +348,49 @@ module sfec_dma_chk
   else $error("more writes outstanding than the tracker holds");
 
   // HARQ READ AFTER WRITE
-  // A HARQ read never overlaps a HARQ write still waiting for its B response. Writes of
-  // one ID are answered in order, so the open HARQ writes are the newest ones of the list.
-  logic [ListWidth:0] harq_writes_open_q;
-  logic               harq_overlap;
+  // A HARQ read never overlaps a HARQ write still waiting for its B response. HARQ
+  // writes are answered in AW order, so the open ones form a queue.
+  addr_t                   harq_addr_list     [ListDepth];
+  logic      [        7:0] harq_len_list      [ListDepth];
+  list_ptr_t               harq_head_q;
+  list_ptr_t               harq_tail_q;
+  logic      [ListWidth:0] harq_writes_open_q;
+  logic                    harq_overlap;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      harq_head_q        <= '0;
+      harq_tail_q        <= '0;
       harq_writes_open_q <= '0;
     end else begin
+      if (aw_fire && axi.awid == AxiIdWidth'(WrClientHarq)) begin
+        harq_addr_list[harq_tail_q] <= axi.awaddr;
+        harq_len_list[harq_tail_q]  <= axi.awlen;
+        harq_tail_q                 <= harq_tail_q + 1'b1;
+      end
+      if (b_fire && axi.bid == AxiIdWidth'(WrClientHarq) && harq_writes_open_q != '0) begin
+        harq_head_q <= harq_head_q + 1'b1;
+      end
       harq_writes_open_q <= harq_writes_open_q
           + (ListWidth + 1)'(aw_fire && axi.awid == AxiIdWidth'(WrClientHarq))
-          - (ListWidth + 1)'(b_fire && axi.bid == AxiIdWidth'(WrClientHarq));
+          - (ListWidth + 1)'(b_fire && axi.bid == AxiIdWidth'(WrClientHarq)
+          && harq_writes_open_q != '0);
     end
   end
 
   always_comb begin
-    int unsigned found;
     harq_overlap = 1'b0;
-    found = 0;
     if (axi.awvalid && axi.awid == AxiIdWidth'(WrClientHarq)) begin
       harq_overlap = ranges_overlap(axi.araddr, axi.arlen, axi.awaddr, axi.awlen);
     end
-    for (int unsigned back = 1; back <= ListDepth; back++) begin
-      list_ptr_t entry;
-      entry = aw_tail_q - list_ptr_t'(back);
-      if (found < 32'(harq_writes_open_q) && aw_id_list[entry] == AxiIdWidth'(WrClientHarq)) begin
-        found++;
-        if (ranges_overlap(axi.araddr, axi.arlen, aw_addr_list[entry], aw_len_list[entry])) begin
-          harq_overlap = 1'b1;
-        end
+    for (int unsigned offset = 0; offset < ListDepth; offset++) begin
+      if (offset < 32'(harq_writes_open_q) && ranges_overlap(
+              axi.araddr,
+              axi.arlen,
+              harq_addr_list[harq_head_q+list_ptr_t'(offset)],
+              harq_len_list[harq_head_q+list_ptr_t'(offset)]
+          )) begin
+        harq_overlap = 1'b1;
       end
     end
   end
@@ -550,6 +561,22 @@ module sfec_dma_chk
         .ready  (wr_aw_ready[c]),
         .payload({wr_aw_addr[c], wr_aw_len[c], wr_aw_tag[c]})
     );
+
+    // Every client sees the same AW eligibility, so round-robin passes a waiting client
+    // over at most once for each other client.
+    logic [3:0] passed_over_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !wr_aw_valid[c] || wr_aw_ready[c]) begin
+        passed_over_q <= '0;
+      end else if (wr_aw_ready != '0) begin
+        passed_over_q <= passed_over_q + 1'b1;
+      end
+    end
+
+    a_aw_fair :
+    assert property (@(posedge clk) disable iff (!rst_n) passed_over_q < 4'(NumWriteClients))
+    else $error("write client %0d passed over by every other client", c);
 
     a_aw_page :
     assert property (@(posedge clk) disable iff (!rst_n) wr_aw_valid[c] |-> within_page(

@@ -198,25 +198,27 @@ module sfec_dma_read
   // RETURN ARBITRATION
   // A client may have two beats buffered or in the buffer read, counting the one it
   // takes this cycle, so its output never overflows and runs at one beat a cycle.
-  logic         [NumClients-1:0] rsp_spare_free;
-  logic         [NumClients-1:0] rsp_pop;
-  logic         [NumClients-1:0] in_flight;
-  logic         [NumClients-1:0] return_request;
-  logic         [NumClients-1:0] return_grant;
-  logic                          return_fire;
-  client_t                       return_client;
-  slot_t                         return_slot;
-  beat_index_t                   return_beat;
-  logic                          return_last;
-  beat_index_t                   return_beat_q  [NumClients];
-  pending_t                      pending_q      [NumClients];
-  buffer_addr_t                  return_addr;
+  logic         [NumClients-1:0]      rsp_spare_free;
+  logic         [NumClients-1:0]      rsp_pop;
+  logic         [NumClients-1:0]      in_flight;
+  logic         [NumClients-1:0]      return_request;
+  logic         [NumClients-1:0]      return_grant;
+  logic                               return_fire;
+  client_t                            return_client;
+  slot_t                              return_slot;
+  beat_index_t                        return_beat;
+  logic                               return_last;
+  beat_index_t                        return_beat_q  [NumClients];
+  pending_t                           pending_q      [NumClients];
+  buffer_addr_t                       return_addr;
+
+  logic         [NumClients-1:0][1:0] rsp_held;
 
   always_comb begin
     for (int unsigned c = 0; c < NumClients; c++) begin
       rsp_pop[c] = rsp_valid[c] && rsp_ready[c];
-      return_request[c] = rst_n && (pending_q[c] != '0)
-          && (2'(rsp_valid[c]) + 2'(!rsp_spare_free[c]) + 2'(in_flight[c]) <= 2'd1 + 2'(rsp_pop[c]));
+      rsp_held[c] = 2'(rsp_valid[c]) + 2'(!rsp_spare_free[c]) + 2'(in_flight[c]);
+      return_request[c] = (pending_q[c] != '0) && (rsp_held[c] <= 2'd1 + 2'(rsp_pop[c]));
     end
   end
 
@@ -287,12 +289,13 @@ module sfec_dma_read
 
   // SLOT BUFFER
   // Errored beats are stored as zero, with their flag kept beside the buffer.
-  beat_t                     buffer_rdata;
-  logic    [BufferDepth-1:0] beat_error_q;
-  logic                      read_valid_q;
-  client_t                   read_client_q;
-  logic                      read_last_q;
-  logic                      read_error_q;
+  beat_t                          buffer_rdata;
+  logic         [BufferDepth-1:0] beat_error_q;
+  logic                           read_valid_q;
+  client_t                        read_client_q;
+  logic                           read_last_q;
+  buffer_addr_t                   read_addr_q;
+  logic                           read_error;
 
   sfec_ram_1r1w #(
       .Depth(BufferDepth),
@@ -323,9 +326,13 @@ module sfec_dma_read
     if (return_fire) begin
       read_client_q <= return_client;
       read_last_q   <= return_last;
-      read_error_q  <= beat_error_q[return_addr];
+      read_addr_q   <= return_addr;
     end
   end
+
+  // The flag is looked up from the registered address, off the arbitration path. A slot
+  // freed by this read cannot be refilled before the next cycle.
+  assign read_error = beat_error_q[read_addr_q];
 
   // CLIENT OUTPUTS
   for (genvar c = 0; c < NumClients; c++) begin : g_output
@@ -343,7 +350,7 @@ module sfec_dma_read
         .rst_n    (rst_n),
         .in_valid (push),
         .in_ready (rsp_spare_free[c]),
-        .in_data  ({buffer_rdata, read_last_q, read_error_q}),
+        .in_data  ({buffer_rdata, read_last_q, read_error}),
         .out_valid(queue_valid),
         .out_ready(rsp_ready[c]),
         .out_data (out_data)

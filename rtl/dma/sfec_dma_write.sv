@@ -148,7 +148,7 @@ module sfec_dma_write
   logic                     w_last_beat;
   logic        [WWidth-1:0] w_in_data;
   logic        [WWidth-1:0] w_out_data;
-  logic                      w_queue_valid;
+  logic                     w_queue_valid;
 
   always_comb begin
     for (int unsigned c = 0; c < NumClients; c++) begin
@@ -277,7 +277,7 @@ module sfec_dma_write
       for (int unsigned c = 0; c < NumClients; c++) begin
         listed_q[c] <= listed_q[c] + count_t'(list_push[c]) - count_t'(list_pop[c]);
         if (list_push[c]) tail_q[c] <= aw_entry;
-        if (list_push[c] && (listed_q[c] == '0 || (list_pop[c] && listed_q[c] == count_t'(1)))) begin
+        if (list_push[c] && (listed_q[c] == '0 || (list_pop[c] && listed_q[c] == 1))) begin
           head_q[c] <= aw_entry;
         end else if (list_pop[c]) begin
           head_q[c] <= entry_next_q[head_q[c]];

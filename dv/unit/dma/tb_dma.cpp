@@ -7,7 +7,9 @@
 #include <deque>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
+#include <unordered_map>
 #include <vector>
 
 #include "Vsfec_dma_tb.h"
@@ -25,7 +27,11 @@ constexpr int kSlotFloor[kReadClients] = {2, 2, 2, 1, 1};
 constexpr int kSlotCap[kReadClients] = {4, 20, 16, 12, 8};
 constexpr int kMaxWrites = 32;
 constexpr int kFloorWaitBound = 64;
+constexpr int kWriteWaitBound = 4000;
 constexpr int kMaxLowRun = 8;
+constexpr int kHarqRead = 2;
+constexpr int kHarqWrite = 1;
+constexpr int kHarqWindowBeats = 512;
 constexpr const char* kReadName[kReadClients] = {"host", "llr", "harq", "encode", "polar"};
 constexpr const char* kWriteName[kWriteClients] = {"host", "harq", "payload",
                                                     "encode", "polar-dec", "polar-enc"};
@@ -71,8 +77,8 @@ uint64_t mix(uint64_t x) {
     return x ^ (x >> 31);
 }
 
-// Memory content seen by reads: a fixed function of the beat address
-Beat memory_beat(uint64_t beat_addr) {
+// Content of a beat never written: a fixed function of its address
+Beat pattern_beat(uint64_t beat_addr) {
     Beat beat;
     for (int i = 0; i < kBeatWords; ++i) {
         beat[i] = static_cast<uint32_t>(mix(beat_addr * kBeatWords + i));
@@ -138,6 +144,7 @@ struct ReadBurst {
     uint64_t addr = 0;
     int len = 0;
     std::vector<uint8_t> resp;
+    std::vector<Beat> data;
     uint64_t ready_cycle = 0;
     int beat = 0;
 };
@@ -160,18 +167,35 @@ struct AxiWrite {
     int id = 0;
     WriteBurst burst;
     int beat = 0;
+    uint64_t order = 0;
 };
 
 struct PendingB {
     uint64_t ready_cycle = 0;
     int resp = 0;
     int tag = 0;
+    uint64_t order = 0;
 };
 
 struct ExpectedB {
     int tag = 0;
     bool error = false;
 };
+
+struct Range {
+    uint64_t addr = 0;
+    int len = 0;
+    bool overlaps(uint64_t other_addr, int other_len) const {
+        return addr <= other_addr + other_len && other_addr <= addr + len;
+    }
+};
+
+bool overlaps_any(const std::deque<Range>& ranges, uint64_t addr, int len) {
+    for (const Range& range : ranges) {
+        if (range.overlaps(addr, len)) return true;
+    }
+    return false;
+}
 
 // TRAFFIC PROFILE
 struct Profile {
@@ -187,12 +211,13 @@ struct Profile {
     int b_latency_max = 100;
     double read_error = 0.0;
     double write_error = 0.0;
+    bool full_bursts = false;
 };
 
 class Bench {
   public:
-    Bench(uint64_t seed, VerilatedContext* context)
-        : rng_(seed), context_(context), top_(new Vsfec_dma_tb{context}) {}
+    Bench(uint64_t seed, VerilatedContext* context, bool overlap_probe)
+        : rng_(seed), context_(context), top_(new Vsfec_dma_tb{context}), overlap_probe_(overlap_probe) {}
 
     ~Bench() { top_->final(); }
 
@@ -203,6 +228,8 @@ class Bench {
     void reset(int cycles);
     void traffic(const Profile& profile, uint64_t cycles);
     void hog(uint64_t cycles);
+    void throughput();
+    double rate(uint64_t& counter, uint64_t cycles);
     void drain();
     Profile random_profile();
 
@@ -228,6 +255,13 @@ class Bench {
     uint64_t now_ = 0;
     bool rst_n_ = false;
     bool issue_ = true;
+    bool overlap_probe_ = false;
+    bool first_after_reset_ = false;
+
+    // HARQ reads and writes share a window and keep off each other's open bursts
+    std::deque<Range> harq_reads_open_;
+    std::deque<Range> harq_writes_open_;
+    std::unordered_map<uint64_t, Beat> memory_;
 
     // read clients
     bool req_pending_[kReadClients] = {};
@@ -238,6 +272,9 @@ class Bench {
     std::deque<ReadBurst> rsp_expect_[kReadClients];
     int held_[kReadClients] = {};
     int floor_wait_[kReadClients] = {};
+    int request_wait_[kReadClients] = {};
+    uint64_t accepted_[kReadClients] = {};
+    int longest_wait_[kReadClients] = {};
 
     // write clients
     bool aw_pending_[kWriteClients] = {};
@@ -246,6 +283,7 @@ class Bench {
     std::deque<WriteBurst> sent_[kWriteClients];
     std::deque<ExpectedB> b_expect_[kWriteClients];
     int writes_open_[kWriteClients] = {};
+    int aw_wait_cycles_[kWriteClients] = {};
 
     // memory model
     Throttle ar_throttle_, aw_throttle_, w_throttle_;
@@ -262,9 +300,13 @@ class Bench {
     uint64_t read_bursts_ = 0, read_beats_ = 0, read_error_beats_ = 0;
     uint64_t write_bursts_ = 0, write_error_bursts_ = 0;
     uint64_t interleaves_ = 0, b_reorders_ = 0;
-    int last_r_id_ = -1, last_b_id_ = -1;
+    int last_r_id_ = -1;
+    uint64_t aw_count_ = 0;
+    std::set<uint64_t> writes_unanswered_;
     int max_floor_wait_[kReadClients] = {};
     int max_held_[kReadClients] = {};
+    int max_aw_wait_ = 0;
+    uint64_t r_beats_ = 0, w_beats_ = 0, client_beats_ = 0;
     uint64_t floor_checks_ = 0;
 };
 
@@ -291,8 +333,12 @@ void Bench::drive() {
     uint8_t req_valid = 0, rsp_ready = 0;
     for (int c = 0; c < kReadClients; ++c) {
         if (!req_pending_[c] && issue_ && rng_.chance(profile_.read_rate[c])) {
-            req_[c] = random_read(c);
-            req_pending_[c] = true;
+            const ReadRequest request = random_read(c);
+            if (c != kHarqRead || overlap_probe_ || !overlaps_any(harq_writes_open_, request.addr, request.len)) {
+                req_[c] = request;
+                req_pending_[c] = true;
+                if (c == kHarqRead) harq_reads_open_.push_back(Range{request.addr, request.len});
+            }
         }
         if (req_pending_[c]) req_valid |= 1u << c;
         put_bits(req_addr, c * kAddrBits, kAddrBits, req_[c].addr);
@@ -313,8 +359,12 @@ void Bench::drive() {
     uint8_t aw_valid = 0, w_valid = 0, w_last = 0;
     for (int c = 0; c < kWriteClients; ++c) {
         if (!aw_pending_[c] && issue_ && writes_open_[c] < 40 && rng_.chance(profile_.write_rate[c])) {
-            aw_[c] = random_write(c);
-            aw_pending_[c] = true;
+            WriteBurst burst = random_write(c);
+            if (c != kHarqWrite || !overlaps_any(harq_reads_open_, burst.addr, burst.len)) {
+                aw_[c] = std::move(burst);
+                aw_pending_[c] = true;
+                if (c == kHarqWrite) harq_writes_open_.push_back(Range{aw_[c].addr, aw_[c].len});
+            }
         }
         if (aw_pending_[c]) aw_valid |= 1u << c;
         put_bits(aw_addr, c * kAddrBits, kAddrBits, aw_[c].addr);
@@ -366,7 +416,7 @@ void Bench::drive() {
         top_->m_axi_rid = r_id_;
         top_->m_axi_rresp = resp;
         top_->m_axi_rlast = burst.beat == burst.len;
-        const Beat data = resp >= 2 ? Beat{0xDEADBEEFu} : memory_beat(burst.addr + burst.beat);
+        const Beat data = resp >= 2 ? Beat{0xDEADBEEFu} : burst.data[burst.beat];
         put_beat(&top_->m_axi_rdata[0], 0, data);
     }
 
@@ -398,6 +448,10 @@ void Bench::sample() {
         }
         return;
     }
+    if (first_after_reset_ && (!(top_->rd_req_ready & 1) || !(top_->wr_aw_ready & 1))) {
+        fail(now_, "host requests not taken in the first cycle after reset");
+    }
+    first_after_reset_ = false;
     if ((!top_->m_axi_rready || !top_->m_axi_bready)) fail(now_, "RREADY or BREADY low");
 
     // AR
@@ -425,6 +479,8 @@ void Bench::sample() {
                 resp = rng_.chance(0.5) ? 2 : 3;
             }
             burst.resp.push_back(resp);
+            const auto stored = memory_.find(expected.addr + beat);
+            burst.data.push_back(stored != memory_.end() ? stored->second : pattern_beat(expected.addr + beat));
         }
         reads_[id].push_back(burst);
         rsp_expect_[id].push_back(burst);
@@ -438,6 +494,7 @@ void Bench::sample() {
         last_r_id_ = r_id_;
         if (++burst.beat > burst.len) reads_[r_id_].pop_front();
         r_present_ = false;
+        ++r_beats_;
     }
 
     // AW
@@ -452,6 +509,8 @@ void Bench::sample() {
             fail(now_, "AW of %s does not match its request", kWriteName[id]);
         }
         if (top_->m_axi_awsize != 6 || top_->m_axi_awburst != 1) fail(now_, "AW size or burst wrong");
+        write.order = aw_count_;
+        writes_unanswered_.insert(aw_count_++);
         aw_wait_.push_back(write);
     }
 
@@ -465,11 +524,24 @@ void Bench::sample() {
             fail(now_, "W beat %d of %s carries the wrong data", write.beat, kWriteName[write.id]);
         }
         if (last != (write.beat == write.burst.len)) fail(now_, "WLAST wrong on %s", kWriteName[write.id]);
+        const uint64_t beat_addr = write.burst.addr + write.beat;
+        const auto stored = memory_.find(beat_addr);
+        Beat merged = stored != memory_.end() ? stored->second : pattern_beat(beat_addr);
+        const uint64_t strb = write.burst.strb[write.beat];
+        for (int byte = 0; byte < 64; ++byte) {
+            if ((strb >> byte) & 1) {
+                const uint32_t mask = 0xFFu << (8 * (byte % 4));
+                merged[byte / 4] = (merged[byte / 4] & ~mask) | (data[byte / 4] & mask);
+            }
+        }
+        memory_[beat_addr] = merged;
+        ++w_beats_;
         if (++write.beat > write.burst.len) {
             PendingB response;
             response.ready_cycle = now_ + rng_.range(1, profile_.b_latency_max);
             response.resp = rng_.chance(profile_.write_error) ? rng_.range(2, 3) : 0;
             response.tag = write.burst.tag;
+            response.order = write.order;
             b_pending_[write.id].push_back(response);
             aw_wait_.pop_front();
         }
@@ -480,8 +552,8 @@ void Bench::sample() {
         const PendingB response = b_pending_[b_id_].front();
         b_pending_[b_id_].pop_front();
         b_expect_[b_id_].push_back(ExpectedB{response.tag, response.resp >= 2});
-        if (last_b_id_ >= 0 && last_b_id_ != b_id_ && !b_pending_[last_b_id_].empty()) ++b_reorders_;
-        last_b_id_ = b_id_;
+        if (*writes_unanswered_.begin() != response.order) ++b_reorders_;
+        writes_unanswered_.erase(response.order);
         b_present_ = false;
         ++write_bursts_;
         if (response.resp >= 2) ++write_error_bursts_;
@@ -502,7 +574,13 @@ void Bench::sample() {
         } else {
             floor_wait_[c] = 0;
         }
+        if (req_pending_[c] && !req_fire) {
+            longest_wait_[c] = std::max(longest_wait_[c], ++request_wait_[c]);
+        } else {
+            request_wait_[c] = 0;
+        }
         if (req_fire) {
+            ++accepted_[c];
             ar_expect_[c].push_back(req_[c]);
             req_pending_[c] = false;
             ++held_[c];
@@ -516,7 +594,7 @@ void Bench::sample() {
         const bool error = (top_->rd_rsp_error >> c) & 1;
         const bool last = (top_->rd_rsp_last >> c) & 1;
         const bool expected_error = burst.resp[burst.beat] >= 2;
-        const Beat expected = expected_error ? kZeroBeat : memory_beat(burst.addr + burst.beat);
+        const Beat expected = expected_error ? kZeroBeat : burst.data[burst.beat];
         if (error != expected_error) fail(now_, "%s beat %d error flag %d, expected %d", kReadName[c], burst.beat,
                                           error, expected_error);
         if (get_beat(rsp_data, c) != expected) {
@@ -524,15 +602,23 @@ void Bench::sample() {
         }
         if (last != (burst.beat == burst.len)) fail(now_, "%s last flag wrong", kReadName[c]);
         ++read_beats_;
+        ++client_beats_;
         if (error) ++read_error_beats_;
         if (++burst.beat > burst.len) {
             rsp_expect_[c].pop_front();
             --held_[c];
+            if (c == kHarqRead) harq_reads_open_.pop_front();
         }
     }
 
     // WRITE CLIENTS
     for (int c = 0; c < kWriteClients; ++c) {
+        if (aw_pending_[c] && !((top_->wr_aw_ready >> c) & 1)) {
+            if (++aw_wait_cycles_[c] > kWriteWaitBound) fail(now_, "%s write burst never accepted", kWriteName[c]);
+            if (aw_wait_cycles_[c] > max_aw_wait_) max_aw_wait_ = aw_wait_cycles_[c];
+        } else {
+            aw_wait_cycles_[c] = 0;
+        }
         if (aw_pending_[c] && ((top_->wr_aw_ready >> c) & 1)) {
             const WriteBurst& burst = aw_[c];
             for (int beat = 0; beat <= burst.len; ++beat) {
@@ -559,6 +645,7 @@ void Bench::sample() {
                      expected.tag, expected.error);
             }
             --writes_open_[c];
+            if (c == kHarqWrite) harq_writes_open_.pop_front();
         }
     }
 }
@@ -568,6 +655,12 @@ ReadRequest Bench::random_read(int client) {
     ReadRequest request;
     const uint64_t beat = static_cast<uint64_t>(rng_.range(0, (1 << 16) - 1));
     request.addr = (region(0, client) >> 6) + beat;
+    if (client == kHarqRead) request.addr = (region(32, 0) >> 6) + beat % kHarqWindowBeats;
+    if (profile_.full_bursts) {
+        request.addr &= ~uint64_t{15};
+        request.len = 15;
+        return request;
+    }
     const int room = kPageBeats - 1 - static_cast<int>(request.addr % kPageBeats);
     request.len = std::min(rng_.chance(0.5) ? 15 : rng_.range(0, 15), room);
     return request;
@@ -577,8 +670,13 @@ WriteBurst Bench::random_write(int client) {
     WriteBurst burst;
     const uint64_t beat = static_cast<uint64_t>(rng_.range(0, (1 << 16) - 1));
     burst.addr = (region(16, client) >> 6) + beat;
+    if (client == kHarqWrite) burst.addr = (region(32, 0) >> 6) + beat % kHarqWindowBeats;
     const int room = kPageBeats - 1 - static_cast<int>(burst.addr % kPageBeats);
     burst.len = std::min(rng_.chance(0.5) ? 15 : rng_.range(0, 15), room);
+    if (profile_.full_bursts) {
+        burst.addr &= ~uint64_t{15};
+        burst.len = 15;
+    }
     burst.tag = rng_.range(0, 255);
     for (int i = 0; i <= burst.len; ++i) {
         burst.data.push_back(rng_.beat());
@@ -596,15 +694,35 @@ Profile Bench::random_profile() {
         profile.read_ready[c] = kReady[rng_.range(0, 4)];
     }
     for (int c = 0; c < kWriteClients; ++c) profile.write_rate[c] = kRate[rng_.range(0, 4)];
-    profile.ar_ready = rng_.chance(0.5) ? 1.0 : 0.4 + 0.1 * rng_.range(0, 5);
-    profile.aw_ready = rng_.chance(0.5) ? 1.0 : 0.4 + 0.1 * rng_.range(0, 5);
-    profile.w_ready = rng_.chance(0.5) ? 1.0 : 0.4 + 0.1 * rng_.range(0, 5);
+    profile.ar_ready = rng_.chance(0.5) ? 1.0 : 0.1 * rng_.range(1, 9);
+    profile.aw_ready = rng_.chance(0.5) ? 1.0 : 0.1 * rng_.range(1, 9);
+    profile.w_ready = rng_.chance(0.5) ? 1.0 : 0.1 * rng_.range(1, 9);
     profile.r_gap = rng_.chance(0.5) ? 0.0 : 0.1 * rng_.range(1, 6);
     profile.latency_min = rng_.range(1, 50);
     profile.latency_max = profile.latency_min + rng_.range(0, 300);
     profile.b_latency_max = rng_.range(1, 150);
     profile.read_error = rng_.chance(0.5) ? 0.0 : 0.05;
     profile.write_error = rng_.chance(0.5) ? 0.0 : 0.05;
+    switch (rng_.range(0, 5)) {
+        case 0:
+            // every reader at once
+            for (double& rate : profile.read_rate) rate = 1.0;
+            break;
+        case 1:
+            // AW held off while W is free, with the W stream mostly idle
+            profile.aw_ready = 0.1 * rng_.range(1, 3);
+            profile.w_ready = 1.0;
+            for (double& rate : profile.write_rate) rate = 0.003 * rng_.range(1, 3);
+            break;
+        case 2:
+            // one or two writes per client in flight, answered quickly
+            profile.aw_ready = profile.w_ready = 1.0;
+            profile.b_latency_max = rng_.range(1, 10);
+            for (double& rate : profile.write_rate) rate = 0.05 * rng_.range(1, 4);
+            break;
+        default:
+            break;
+    }
     return profile;
 }
 
@@ -617,6 +735,7 @@ void Bench::clear_state() {
         reads_[c].clear();
         held_[c] = 0;
         floor_wait_[c] = 0;
+        request_wait_[c] = 0;
     }
     for (int c = 0; c < kWriteClients; ++c) {
         aw_pending_[c] = false;
@@ -625,18 +744,32 @@ void Bench::clear_state() {
         b_expect_[c].clear();
         b_pending_[c].clear();
         writes_open_[c] = 0;
+        aw_wait_cycles_[c] = 0;
     }
     aw_wait_.clear();
+    writes_unanswered_.clear();
+    harq_reads_open_.clear();
+    harq_writes_open_.clear();
     r_present_ = false;
     b_present_ = false;
 }
 
-// Clients keep presenting requests during reset; none may be accepted.
+// Clients keep presenting requests during reset and none may be accepted. The host's
+// read and write, presented before reset ends, must be taken in the first cycle after it.
 void Bench::reset(int cycles) {
     clear_state();
     rst_n_ = false;
     for (int i = 0; i < cycles; ++i) cycle();
+    if (!req_pending_[0]) {
+        req_[0] = random_read(0);
+        req_pending_[0] = true;
+    }
+    if (!aw_pending_[0]) {
+        aw_[0] = random_write(0);
+        aw_pending_[0] = true;
+    }
     rst_n_ = true;
+    first_after_reset_ = true;
 }
 
 void Bench::traffic(const Profile& profile, uint64_t cycles) {
@@ -660,9 +793,56 @@ void Bench::hog(uint64_t cycles) {
     profile.b_latency_max = 50;
     profile.read_error = 0.02;
     hold_ready_low_[1] = hold_ready_low_[3] = true;
+    uint64_t accepted[kReadClients];
+    for (int c = 0; c < kReadClients; ++c) {
+        accepted[c] = accepted_[c];
+        longest_wait_[c] = 0;
+    }
     traffic(profile, cycles);
     if (held_[1] + held_[3] < 25) fail(now_, "hogging clients hold only %d bursts", held_[1] + held_[3]);
+    std::printf("seed %d: while llr and encode hold %d bursts:", seed_, held_[1] + held_[3]);
+    for (int c : {0, 2, 4}) {
+        const uint64_t count = accepted_[c] - accepted[c];
+        std::printf(" %s %" PRIu64 " bursts, longest wait %d;", kReadName[c], count, longest_wait_[c]);
+        if (count < 30) fail(now_, "%s got only %" PRIu64 " bursts while others hogged", kReadName[c], count);
+    }
+    std::printf("\n");
     hold_ready_low_[1] = hold_ready_low_[3] = false;
+}
+
+// Beats per cycle of a counter over a window, after the traffic has settled
+double Bench::rate(uint64_t& counter, uint64_t cycles) {
+    for (int i = 0; i < 1000; ++i) cycle();
+    const uint64_t start = counter;
+    for (uint64_t i = 0; i < cycles; ++i) cycle();
+    return static_cast<double>(counter - start) / static_cast<double>(cycles);
+}
+
+// Full bursts at 200 cycles of read latency must keep R and W busy, and one client
+// alone must be served at the full rate.
+void Bench::throughput() {
+    Profile profile{};
+    profile.full_bursts = true;
+    profile.latency_min = profile.latency_max = 200;
+    profile.b_latency_max = 20;
+    for (int c = 0; c < kReadClients; ++c) {
+        profile.read_rate[c] = 1.0;
+        profile.read_ready[c] = 1.0;
+    }
+    profile_ = profile;
+    const double all_reads = rate(r_beats_, 4000);
+
+    for (int c = 0; c < kReadClients; ++c) profile_.read_rate[c] = c == 1 ? 1.0 : 0.0;
+    const double one_client = rate(client_beats_, 4000);
+
+    for (int c = 0; c < kReadClients; ++c) profile_.read_rate[c] = 0.0;
+    for (int c = 0; c < kWriteClients; ++c) profile_.write_rate[c] = 1.0;
+    const double writes = rate(w_beats_, 4000);
+
+    std::printf("seed %d: R beats a cycle %.3f (all clients), %.3f (llr alone); W beats a cycle %.3f\n", seed_,
+                all_reads, one_client, writes);
+    if (all_reads < 0.95 || one_client < 0.95 || writes < 0.95) fail(now_, "throughput below 0.95 beats a cycle");
+    drain();
 }
 
 bool Bench::idle() const {
@@ -697,26 +877,27 @@ void Bench::drain() {
 void Bench::run(int seed) {
     seed_ = seed;
     reset(5);
-    for (int round = 0; round < 6; ++round) {
-        traffic(random_profile(), 12000);
-        if (round == 2) hog(6000);
-        if (round == 3) {
+    for (int round = 0; round < 24; ++round) {
+        traffic(random_profile(), 15000);
+        if (round % 8 == 4) hog(6000);
+        if (round == 13) {
             // Reset in mid-traffic, then continue from a clean memory model
             reset(rng_.range(1, 4));
         }
     }
     drain();
+    throughput();
 
     std::printf("seed %d: %" PRIu64 " cycles, %" PRIu64 " read bursts, %" PRIu64 " read beats (%" PRIu64
                 " errored), %" PRIu64 " write bursts (%" PRIu64 " errored), %" PRIu64
-                " interleaved R beats, %" PRIu64 " reordered B\n",
+                " interleaved R beats, %" PRIu64 " B ahead of older writes\n",
                 seed, now_, read_bursts_, read_beats_, read_error_beats_, write_bursts_, write_error_bursts_,
                 interleaves_, b_reorders_);
     std::printf("seed %d: longest wait below floor", seed);
     for (int c = 0; c < kReadClients; ++c) std::printf(" %s %d", kReadName[c], max_floor_wait_[c]);
     std::printf(" (%" PRIu64 " cycles checked); most bursts held", floor_checks_);
     for (int c = 0; c < kReadClients; ++c) std::printf(" %s %d", kReadName[c], max_held_[c]);
-    std::printf("\n");
+    std::printf("; longest write wait %d\n", max_aw_wait_);
 }
 
 }  // namespace
@@ -725,11 +906,13 @@ int main(int argc, char** argv) {
     auto context = std::make_unique<VerilatedContext>();
     context->commandArgs(argc, argv);
     int seed = 1;
+    bool overlap_probe = false;
     for (int i = 1; i < argc; ++i) {
         if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::atoi(argv[i] + 6);
+        if (std::strcmp(argv[i], "+overlap_probe") == 0) overlap_probe = true;
     }
     try {
-        Bench bench(static_cast<uint64_t>(seed) * 7919 + 17, context.get());
+        Bench bench(static_cast<uint64_t>(seed) * 7919 + 17, context.get(), overlap_probe);
         bench.run(seed);
     } catch (const Failure& failure) {
         std::printf("FAIL seed %d: %s\n", seed, failure.text.c_str());

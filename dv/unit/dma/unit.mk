@@ -2,9 +2,13 @@ TESTS += test-dma
 
 DMA_BUILD := build/dma
 DMA_SEEDS := 1 2 3 4 5
+DMA_RUN := $(DMA_BUILD)/obj/Vsfec_dma_tb +verilator+rand+reset+2
 DMA_VERILATOR_FLAGS := --cc --exe --build -j 4 --assert -Wall -Wno-fatal \
+	--output-split 4000 --output-split-cfuncs 400 \
 	--x-assign unique --x-initial unique -CFLAGS -O2 -CFLAGS -std=c++17
 
+# The overlap probe lets HARQ reads ignore open HARQ writes, and passes only when the
+# bound checker stops it.
 test-dma:
 	mkdir -p $(DMA_BUILD)
 	verilator $(DMA_VERILATOR_FLAGS) --Mdir $(DMA_BUILD)/obj --top-module sfec_dma_tb \
@@ -13,6 +17,10 @@ test-dma:
 		-f rtl/dma/dma.f dv/unit/dma/sfec_dma_tb.sv dv/unit/dma/tb_dma.cpp \
 		> $(DMA_BUILD)/build.log 2>&1 || (cat $(DMA_BUILD)/build.log; exit 1)
 	for seed in $(DMA_SEEDS); do \
-		$(DMA_BUILD)/obj/Vsfec_dma_tb +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
-			|| exit 1; \
+		$(DMA_RUN) +verilator+seed+$$seed +seed=$$seed || exit 1; \
 	done
+	if $(DMA_RUN) +verilator+seed+1 +seed=1 +overlap_probe > $(DMA_BUILD)/probe.log 2>&1; then \
+		echo "overlap probe ran to the end"; exit 1; \
+	fi
+	grep -q "Assertion failed.*HARQ read" $(DMA_BUILD)/probe.log || (tail -5 $(DMA_BUILD)/probe.log; exit 1)
+	@echo "overlap probe stopped by the HARQ read-after-write assertion"
