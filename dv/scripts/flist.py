@@ -21,7 +21,7 @@ parser.add_argument("--no-checkers", action="store_true", help="drop bound check
 args = parser.parse_args()
 
 files = [f for f in expand(args.filelist, set())
-         if not (args.no_checkers and f.endswith("_chk.sv"))]
+         if not (args.no_checkers and (f.endswith("_chk.sv") or "/sfec_chk_" in f))]
 missing = [f for f in files if not pathlib.Path(f).is_file()]
 if missing:
     sys.exit("missing files: " + " ".join(missing))

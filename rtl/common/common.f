@@ -2,6 +2,7 @@ rtl/common/sfec_crc_pkg.sv
 rtl/common/sfec_ram_1r1w.sv
 rtl/common/sfec_ram_1p.sv
 rtl/common/sfec_fifo.sv
+rtl/common/sfec_ram_fifo.sv
 rtl/common/sfec_skid.sv
 rtl/common/sfec_divider.sv
 rtl/common/sfec_burst_split.sv

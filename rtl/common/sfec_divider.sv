@@ -14,7 +14,7 @@ module sfec_divider #(
     output logic [DenWidth-1:0] remainder
 );
 
-  localparam int unsigned StepWidth = $clog2(NumWidth + 1);
+  localparam int unsigned StepWidth = unsigned'($clog2(NumWidth + 1));
   localparam logic [StepWidth-1:0] Steps = StepWidth'(NumWidth);
   localparam logic [StepWidth-1:0] LastStep = 1;
 

@@ -15,7 +15,7 @@ module sfec_fifo #(
     output logic [CountWidth-1:0] count
 );
 
-  localparam int unsigned PointerWidth = (Depth > 1) ? $clog2(Depth) : 1;
+  localparam int unsigned PointerWidth = unsigned'((Depth > 1) ? $clog2(Depth) : 1);
   localparam logic [PointerWidth-1:0] LastEntry = PointerWidth'(Depth - 1);
   localparam logic [CountWidth-1:0] FullCount = CountWidth'(Depth);
 

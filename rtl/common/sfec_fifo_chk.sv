@@ -30,9 +30,12 @@ module sfec_fifo_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> count != '0)
   else $error("pop from an empty FIFO");
 
-  a_count_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= FullCount)
-  else $error("FIFO count out of range");
+  // The count can only leave its range when its width allows values above Depth
+  if ((1 << CountWidth) - 1 > Depth) begin : g_range
+    a_count_in_range :
+    assert property (@(posedge clk) disable iff (!rst_n) count <= FullCount)
+    else $error("FIFO count out of range");
+  end
 
   a_count_tracks :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> count == $past(

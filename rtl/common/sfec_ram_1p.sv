@@ -2,7 +2,7 @@
 module sfec_ram_1p #(
     parameter int unsigned Width = 32,
     parameter int unsigned Depth = 64,
-    localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
+    localparam int unsigned AddrWidth = unsigned'((Depth > 1) ? $clog2(Depth) : 1)
 ) (
     input  logic                 clk,
     input  logic                 en,
@@ -116,14 +116,18 @@ module sfec_ram_1p #(
     logic [  PaddedWidth-1:0] selected_row;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign full_address = FullAddrWidth'(addr);
-    assign write_data   = PaddedWidth'(wdata);
-    assign row_select   = full_address[FullAddrWidth-1-:RowWidth];
+    always_comb begin
+      full_address = '0;
+      full_address[AddrWidth-1:0] = addr;
+      write_data = '0;
+      write_data[Width-1:0] = wdata;
+    end
+    assign row_select = full_address[FullAddrWidth-1-:RowWidth];
 
     for (genvar row = 0; row < Rows; row++) begin : g_row
       logic row_enable;
 
-      assign row_enable = en && (row_select == RowWidth'(row));
+      assign row_enable = en && (row_select == RowWidth'(unsigned'(row)));
 
       for (genvar column = 0; column < Columns; column++) begin : g_column
         if (Macro == 0) begin : g_256x256

@@ -2,7 +2,7 @@
 module sfec_ram_1r1w #(
     parameter int unsigned Width = 32,
     parameter int unsigned Depth = 64,
-    localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
+    localparam int unsigned AddrWidth = unsigned'((Depth > 1) ? $clog2(Depth) : 1)
 ) (
     input  logic                 clk,
     input  logic                 we,
@@ -99,18 +99,23 @@ module sfec_ram_1r1w #(
     logic [  PaddedWidth-1:0] selected_row;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign write_address = FullAddrWidth'(waddr);
-    assign read_address = FullAddrWidth'(raddr);
-    assign write_data = PaddedWidth'(wdata);
+    always_comb begin
+      write_address = '0;
+      write_address[AddrWidth-1:0] = waddr;
+      read_address = '0;
+      read_address[AddrWidth-1:0] = raddr;
+      write_data = '0;
+      write_data[Width-1:0] = wdata;
+    end
     assign write_row = write_address[FullAddrWidth-1-:RowWidth];
-    assign read_row = read_address[FullAddrWidth-1-:RowWidth];
+    assign read_row  = read_address[FullAddrWidth-1-:RowWidth];
 
     for (genvar row = 0; row < Rows; row++) begin : g_row
       logic row_write;
       logic row_read;
 
-      assign row_write = we && (write_row == RowWidth'(row));
-      assign row_read  = re && (read_row == RowWidth'(row));
+      assign row_write = we && (write_row == RowWidth'(unsigned'(row)));
+      assign row_read  = re && (read_row == RowWidth'(unsigned'(row)));
 
       for (genvar column = 0; column < Columns; column++) begin : g_column
         if (Macro == 0) begin : g_128x64

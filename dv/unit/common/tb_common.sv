@@ -4,8 +4,8 @@ module tb_common;
   import sfec_crc_pkg::*;
 
   import "DPI-C" function void ref_divide(
-    input longint unsigned numerator,
-    input longint unsigned denominator,
+    input  longint unsigned numerator,
+    input  longint unsigned denominator,
     output longint unsigned quotient,
     output longint unsigned remainder
   );
@@ -42,19 +42,19 @@ module tb_common;
   localparam int unsigned OneMacroWidth = 40;
   localparam int unsigned OneMacroDepth = 600;
 
-  logic                          rm_we;
-  logic                          rm_re;
-  logic [$clog2(MacroDepth)-1:0] rm_waddr;
-  logic [$clog2(MacroDepth)-1:0] rm_raddr;
-  logic [        MacroWidth-1:0] rm_wdata;
-  logic [        MacroWidth-1:0] rm_rdata;
+  logic                             rm_we;
+  logic                             rm_re;
+  logic [   $clog2(MacroDepth)-1:0] rm_waddr;
+  logic [   $clog2(MacroDepth)-1:0] rm_raddr;
+  logic [           MacroWidth-1:0] rm_wdata;
+  logic [           MacroWidth-1:0] rm_rdata;
 
-  logic                          rf_we;
-  logic                          rf_re;
-  logic [ $clog2(FlopDepth)-1:0] rf_waddr;
-  logic [ $clog2(FlopDepth)-1:0] rf_raddr;
-  logic [         FlopWidth-1:0] rf_wdata;
-  logic [         FlopWidth-1:0] rf_rdata;
+  logic                             rf_we;
+  logic                             rf_re;
+  logic [    $clog2(FlopDepth)-1:0] rf_waddr;
+  logic [    $clog2(FlopDepth)-1:0] rf_raddr;
+  logic [            FlopWidth-1:0] rf_wdata;
+  logic [            FlopWidth-1:0] rf_rdata;
 
   logic                             pm_en;
   logic                             pm_we;
@@ -62,11 +62,11 @@ module tb_common;
   logic [        OneMacroWidth-1:0] pm_wdata;
   logic [        OneMacroWidth-1:0] pm_rdata;
 
-  logic                            pf_en;
-  logic                            pf_we;
-  logic [   $clog2(FlopDepth)-1:0] pf_addr;
-  logic [           FlopWidth-1:0] pf_wdata;
-  logic [           FlopWidth-1:0] pf_rdata;
+  logic                             pf_en;
+  logic                             pf_we;
+  logic [    $clog2(FlopDepth)-1:0] pf_addr;
+  logic [            FlopWidth-1:0] pf_wdata;
+  logic [            FlopWidth-1:0] pf_rdata;
 
   sfec_ram_1r1w #(
       .Width(MacroWidth),
@@ -123,7 +123,7 @@ module tb_common;
   endfunction
 
   task automatic test_ram_1r1w();
-    logic [MacroWidth-1:0] macro_shadow[MacroDepth];
+    logic [MacroWidth-1:0] macro_shadow [MacroDepth];
     bit                    macro_written[MacroDepth];
     logic [ FlopWidth-1:0] flop_shadow  [ FlopDepth];
     bit                    flop_written [ FlopDepth];
@@ -133,7 +133,7 @@ module tb_common;
     bit                    flop_check;
     int                    checks = 0;
     macro_check = 0;
-    flop_check = 0;
+    flop_check  = 0;
     for (int cycle = 0; cycle < 20000; cycle++) begin
       rm_we = ($urandom_range(0, 1) == 1);
       rm_re = ($urandom_range(0, 2) != 0);
@@ -148,11 +148,11 @@ module tb_common;
           $clog2(FlopDepth)'($urandom_range(0, FlopDepth - 1));
       rf_wdata = $urandom();
       if (rm_re) begin
-        macro_check = macro_written[rm_raddr];
+        macro_check  = macro_written[rm_raddr];
         macro_expect = macro_shadow[rm_raddr];
       end
       if (rf_re) begin
-        flop_check = flop_written[rf_raddr];
+        flop_check  = flop_written[rf_raddr];
         flop_expect = flop_shadow[rf_raddr];
       end
       tick();
@@ -161,11 +161,11 @@ module tb_common;
       if (flop_check && rf_rdata !== flop_expect) fail($sformatf("1r1w flop read %h", rf_rdata));
       checks += int'(macro_check) + int'(flop_check);
       if (rm_we) begin
-        macro_shadow[rm_waddr] = rm_wdata;
+        macro_shadow[rm_waddr]  = rm_wdata;
         macro_written[rm_waddr] = 1;
       end
       if (rf_we) begin
-        flop_shadow[rf_waddr] = rf_wdata;
+        flop_shadow[rf_waddr]  = rf_wdata;
         flop_written[rf_waddr] = 1;
       end
     end
@@ -177,7 +177,7 @@ module tb_common;
   endtask
 
   task automatic test_ram_1p();
-    logic [OneMacroWidth-1:0] macro_shadow[OneMacroDepth];
+    logic [OneMacroWidth-1:0] macro_shadow [OneMacroDepth];
     bit                       macro_written[OneMacroDepth];
     logic [    FlopWidth-1:0] flop_shadow  [    FlopDepth];
     bit                       flop_written [    FlopDepth];
@@ -187,7 +187,7 @@ module tb_common;
     bit                       flop_check;
     int                       checks = 0;
     macro_check = 0;
-    flop_check = 0;
+    flop_check  = 0;
     for (int cycle = 0; cycle < 20000; cycle++) begin
       pm_en = ($urandom_range(0, 3) != 0);
       pm_we = ($urandom_range(0, 1) == 1);
@@ -198,11 +198,11 @@ module tb_common;
       pf_addr = $clog2(FlopDepth)'($urandom_range(0, FlopDepth - 1));
       pf_wdata = $urandom();
       if (pm_en && !pm_we) begin
-        macro_check = macro_written[pm_addr];
+        macro_check  = macro_written[pm_addr];
         macro_expect = macro_shadow[pm_addr];
       end
       if (pf_en && !pf_we) begin
-        flop_check = flop_written[pf_addr];
+        flop_check  = flop_written[pf_addr];
         flop_expect = flop_shadow[pf_addr];
       end
       tick();
@@ -210,11 +210,11 @@ module tb_common;
       if (flop_check && pf_rdata !== flop_expect) fail($sformatf("1p flop read %h", pf_rdata));
       checks += int'(macro_check) + int'(flop_check);
       if (pm_en && pm_we) begin
-        macro_shadow[pm_addr] = pm_wdata;
+        macro_shadow[pm_addr]  = pm_wdata;
         macro_written[pm_addr] = 1;
       end
       if (pf_en && pf_we) begin
-        flop_shadow[pf_addr] = pf_wdata;
+        flop_shadow[pf_addr]  = pf_wdata;
         flop_written[pf_addr] = 1;
       end
     end
@@ -227,20 +227,20 @@ module tb_common;
   localparam int unsigned FifoWidth = 16;
   localparam int unsigned FifoDepth = 5;
 
-  logic                 fifo_in_valid;
-  logic                 fifo_in_ready;
-  logic [FifoWidth-1:0] fifo_in_data;
-  logic                 fifo_out_valid;
-  logic                 fifo_out_ready;
-  logic [FifoWidth-1:0] fifo_out_data;
+  logic                           fifo_in_valid;
+  logic                           fifo_in_ready;
+  logic [          FifoWidth-1:0] fifo_in_data;
+  logic                           fifo_out_valid;
+  logic                           fifo_out_ready;
+  logic [          FifoWidth-1:0] fifo_out_data;
   logic [$clog2(FifoDepth+1)-1:0] fifo_count;
 
-  logic                 skid_in_valid;
-  logic                 skid_in_ready;
-  logic [FifoWidth-1:0] skid_in_data;
-  logic                 skid_out_valid;
-  logic                 skid_out_ready;
-  logic [FifoWidth-1:0] skid_out_data;
+  logic                           skid_in_valid;
+  logic                           skid_in_ready;
+  logic [          FifoWidth-1:0] skid_in_data;
+  logic                           skid_out_valid;
+  logic                           skid_out_ready;
+  logic [          FifoWidth-1:0] skid_out_data;
 
   sfec_fifo #(
       .Width(FifoWidth),
@@ -270,6 +270,32 @@ module tb_common;
       .out_data (skid_out_data)
   );
 
+  localparam int unsigned RamFifoWidth = 128;
+  localparam int unsigned RamFifoDepth = 48;
+
+  logic                              rfifo_in_valid;
+  logic                              rfifo_in_ready;
+  logic [          RamFifoWidth-1:0] rfifo_in_data;
+  logic                              rfifo_out_valid;
+  logic                              rfifo_out_ready;
+  logic [          RamFifoWidth-1:0] rfifo_out_data;
+  logic [$clog2(RamFifoDepth+4)-1:0] rfifo_count;
+
+  sfec_ram_fifo #(
+      .Width(RamFifoWidth),
+      .Depth(RamFifoDepth)
+  ) u_ram_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rfifo_in_valid),
+      .in_ready (rfifo_in_ready),
+      .in_data  (rfifo_in_data),
+      .out_valid(rfifo_out_valid),
+      .out_ready(rfifo_out_ready),
+      .out_data (rfifo_out_data),
+      .count    (rfifo_count)
+  );
+
   task automatic test_queues();
     logic [FifoWidth-1:0] fifo_model[$];
     logic [FifoWidth-1:0] skid_model[$];
@@ -280,6 +306,11 @@ module tb_common;
     int skid_streak = 0;
     int skid_best_streak = 0;
     bit fifo_was_full = 0;
+    logic [RamFifoWidth-1:0] rfifo_model[$];
+    int rfifo_pops = 0;
+    int rfifo_streak = 0;
+    int rfifo_best_streak = 0;
+    bit rfifo_was_full = 0;
     for (int cycle = 0; cycle < 20000; cycle++) begin
       // Phases of light and heavy back-pressure
       int busy_level = (cycle / 2000) % 3;
@@ -289,7 +320,25 @@ module tb_common;
       skid_in_valid = (busy_level == 0) || ($urandom_range(0, 3) != 0);
       skid_in_data = next_skid;
       skid_out_ready = (busy_level == 0) || ($urandom_range(0, 2) >= busy_level);
+      rfifo_in_valid = (busy_level == 0) || ($urandom_range(0, 2) != 0);
+      rfifo_in_data = RamFifoWidth'(random_wide());
+      rfifo_out_ready = (busy_level == 0) || ($urandom_range(0, 3) >= busy_level + 1);
       #1;
+      if (rfifo_count != $bits(rfifo_count)'(rfifo_model.size())) fail("ram fifo count");
+      if (rfifo_model.size() >= RamFifoDepth + 3) rfifo_was_full = 1;
+      if (rfifo_out_valid && rfifo_out_ready) begin
+        if (rfifo_model.size() == 0 || rfifo_out_data !== rfifo_model[0]) begin
+          fail($sformatf("ram fifo data %h", rfifo_out_data));
+        end else begin
+          void'(rfifo_model.pop_front());
+        end
+        rfifo_pops++;
+        rfifo_streak++;
+        if (rfifo_streak > rfifo_best_streak) rfifo_best_streak = rfifo_streak;
+      end else begin
+        rfifo_streak = 0;
+      end
+      if (rfifo_in_valid && rfifo_in_ready) rfifo_model.push_back(rfifo_in_data);
       if (fifo_count != $bits(fifo_count)'(fifo_model.size())) fail("fifo count");
       if (fifo_out_valid != (fifo_model.size() != 0)) fail("fifo out_valid");
       if (fifo_in_ready != (fifo_model.size() < FifoDepth)) fail("fifo in_ready");
@@ -327,6 +376,9 @@ module tb_common;
     if (fifo_pops < 5000 || !fifo_was_full) fail("fifo traffic too low");
     if (skid_pops < 5000) fail("skid traffic too low");
     if (skid_best_streak < 1000) fail("skid does not stream one beat a cycle");
+    rfifo_in_valid = 0;
+    if (rfifo_pops < 5000 || !rfifo_was_full) fail("ram fifo traffic too low");
+    if (rfifo_best_streak < 1000) fail("ram fifo does not stream one beat a cycle");
   endtask
 
   // DIVIDER UNDER TEST
@@ -370,7 +422,8 @@ module tb_common;
       case (trial % 5)
         0: div_denominator = 1;
         1: div_denominator = '1;
-        default: div_denominator = DenWidth'($urandom_range(1, (1 << $urandom_range(1, DenWidth)) - 1));
+        default:
+        div_denominator = DenWidth'($urandom_range(1, (1 << $urandom_range(1, DenWidth)) - 1));
       endcase
       if (div_denominator == 0) div_denominator = 1;
       while (!div_ready) tick();
@@ -388,22 +441,27 @@ module tb_common;
       if (cycles != NumWidth) fail($sformatf("divider took %0d cycles", cycles));
       ref_divide(longint'(div_numerator), longint'(div_denominator), quotient, remainder);
       if (div_quotient != NumWidth'(quotient) || div_remainder != DenWidth'(remainder)) begin
-        fail($sformatf("divide %0d / %0d gave %0d rem %0d", div_numerator, div_denominator,
-                       div_quotient, div_remainder));
+        fail($sformatf(
+             "divide %0d / %0d gave %0d rem %0d",
+             div_numerator,
+             div_denominator,
+             div_quotient,
+             div_remainder
+             ));
       end
     end
   endtask
 
   // BURST SPLIT UNDER TEST
-  logic             split_in_valid;
-  logic             split_in_ready;
-  beat_addr_t       split_in_addr;
-  logic [19:0]      split_in_beats;
-  logic             split_out_valid;
-  logic             split_out_ready;
-  beat_addr_t       split_out_addr;
-  logic [3:0]       split_out_len;
-  logic             split_out_last;
+  logic              split_in_valid;
+  logic              split_in_ready;
+  beat_addr_t        split_in_addr;
+  logic       [19:0] split_in_beats;
+  logic              split_out_valid;
+  logic              split_out_ready;
+  beat_addr_t        split_out_addr;
+  logic       [ 3:0] split_out_len;
+  logic              split_out_last;
 
   sfec_burst_split u_burst_split (
       .clk      (clk),
@@ -420,8 +478,8 @@ module tb_common;
   );
 
   task automatic test_burst_split();
-    beat_addr_t run_addr[$];
-    int         run_beats[$];
+    beat_addr_t run_addr         [$];
+    int         run_beats        [$];
     beat_addr_t expect_addr;
     int         expect_left;
     bit         in_run = 0;
@@ -433,7 +491,7 @@ module tb_common;
     for (int cycle = 0; cycle < 200000 && runs_done < runs_total; cycle++) begin
       if (!split_in_valid && posted < runs_total) begin
         split_in_valid = ($urandom_range(0, 3) != 0);
-        split_in_addr = {$urandom(), $urandom()};
+        split_in_addr  = {$urandom(), $urandom()};
         if (posted % 4 == 0) split_in_addr[5:0] = 6'($urandom_range(56, 63));
         case (posted % 5)
           0: split_in_beats = 20'($urandom_range(1, 16));
@@ -511,7 +569,9 @@ module tb_common;
       fail({"cannot open ", path});
       return;
     end
-    while (!$feof(file)) begin
+    while (!$feof(
+        file
+    )) begin
       int code;
       int length;
       int unsigned expected;
@@ -522,11 +582,11 @@ module tb_common;
         logic [63:0] word;
         int bits = (length - start < 64) ? length - start : 64;
         void'($fscanf(file, "%h", word));
-        state = crc_pkg_step(code, state, word, bits);
+        state  = crc_pkg_step(code, state, word, bits);
         serial = ref_crc(serial, word, bits, polys[code], widths[code]);
       end
-      if (state != expected) fail($sformatf("crc poly %0d length %0d: %h, py3gpp %h", code, length,
-                                            state, expected));
+      if (state != expected)
+        fail($sformatf("crc poly %0d length %0d: %h, py3gpp %h", code, length, state, expected));
       if (serial != expected) fail("bit-serial reference disagrees with py3gpp");
       vectors++;
     end
@@ -539,8 +599,11 @@ module tb_common;
       int unsigned state = $urandom() & ((1 << widths[code]) - 1);
       logic [63:0] data = {$urandom(), $urandom()};
       int unsigned bits = (trial % 3 == 0) ? 64 : $urandom_range(1, 64);
-      if (crc_pkg_step(code, state, data, bits) != ref_crc(state, data, int'(bits), polys[code],
-                                                           widths[code])) begin
+      if (crc_pkg_step(
+              code, state, data, bits
+          ) != ref_crc(
+              state, data, int'(bits), polys[code], widths[code]
+          )) begin
         fail($sformatf("crc step poly %0d bits %0d", code, bits));
       end
     end
@@ -561,6 +624,8 @@ module tb_common;
     fifo_out_ready = 0;
     skid_in_valid = 0;
     skid_out_ready = 0;
+    rfifo_in_valid = 0;
+    rfifo_out_ready = 0;
     div_start = 0;
     split_in_valid = 0;
     split_out_ready = 0;

@@ -1,0 +1,780 @@
+// Self-checking testbench of sfec_harq with a memory behind both DMA clients.
+module tb_harq;
+  import sfec_pkg::*;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  int errors = 0;
+  longint cycle = 0;
+
+  always #5 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(string message);
+    errors++;
+    if (errors < 100000) $display("FAIL [%0d]: %s", cycle, message);
+  endtask
+
+  sfec_llr_if llr_in ();
+  sfec_llr_if llr_out ();
+  sfec_dma_rd_if rd ();
+  sfec_dma_wr_if wr ();
+  sfec_evt_if evt ();
+  sfec_status_if status ();
+
+  sfec_harq u_dut (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .llr_in (llr_in),
+      .llr_out(llr_out),
+      .harq_rd(rd),
+      .harq_wr(wr),
+      .evt    (evt),
+      .status (status)
+  );
+
+  // TRAFFIC SHAPE
+  // Percentages of cycles in which each side is willing
+  int out_ready_pct = 80;
+  int in_valid_pct = 85;
+  int rd_ready_pct = 70;
+  int wr_ready_pct = 70;
+  int latency_min = 10;
+  int latency_max = 60;
+
+  // MEMORY
+  beat_t memory[longint];
+  longint read_error_addr[$];
+  longint write_error_addr[$];
+
+  // An injected error hits the first burst that covers its address, once
+  function automatic bit hit(ref longint addresses[$], input longint first, input longint last);
+    foreach (addresses[i]) begin
+      if (addresses[i] >= first && addresses[i] <= last) begin
+        addresses.delete(i);
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // READ CLIENT MODEL
+  typedef struct {
+    longint addr;
+    int     beats;
+    longint due;
+    bit     error;
+  } burst_t;
+  burst_t read_queue[$];
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      read_queue.delete();
+    end else if (rd.req_valid && rd.req_ready) begin
+      burst_t burst;
+      burst.addr  = longint'(rd.req_addr);
+      burst.beats = int'(rd.req_len) + 1;
+      burst.due   = cycle + longint'($urandom_range(latency_min, latency_max));
+      burst.error = hit(read_error_addr, burst.addr, burst.addr + longint'(burst.beats) - 1);
+      read_queue.push_back(burst);
+    end
+  end
+
+  int read_beat = 0;
+  initial begin
+    rd.req_ready = 0;
+    rd.rsp_valid = 0;
+    rd.rsp_data  = '0;
+    rd.rsp_last  = 0;
+    rd.rsp_error = 0;
+    forever begin
+      @(negedge clk);
+      if (rd.rsp_valid && rd.rsp_ready) begin
+        read_beat++;
+        if (read_beat == read_queue[0].beats) begin
+          void'(read_queue.pop_front());
+          read_beat = 0;
+        end
+      end
+      @(posedge clk);
+      #1;
+      rd.req_ready = rst_n && ($urandom_range(0, 99) < rd_ready_pct);
+      rd.rsp_valid = 0;
+      if (rst_n && read_queue.size() != 0 && read_queue[0].due <= cycle && $urandom_range(
+              0, 99
+          ) < 90) begin
+        longint addr;
+        addr = read_queue[0].addr + read_beat;
+        rd.rsp_valid = 1;
+        rd.rsp_error = read_queue[0].error;
+        rd.rsp_last = (read_beat == read_queue[0].beats - 1);
+        rd.rsp_data = (read_queue[0].error || !memory.exists(addr)) ? '0 : memory[addr];
+      end
+    end
+  end
+
+  // WRITE CLIENT MODEL
+  typedef struct {
+    longint   addr;
+    int       beats;
+    dma_tag_t tag;
+    bit       error;
+  } write_t;
+  write_t aw_queue[$];
+  typedef struct {
+    dma_tag_t tag;
+    bit       error;
+    longint   due;
+  } response_t;
+  response_t response_queue[$];
+  int w_beat = 0;
+  int write_bursts = 0;
+
+  initial begin
+    wr.aw_ready = 0;
+    wr.w_ready = 0;
+    wr.b_valid = 0;
+    wr.b_tag = '0;
+    wr.b_error = 0;
+    forever begin
+      @(negedge clk);
+      if (!rst_n) begin
+        aw_queue.delete();
+        response_queue.delete();
+        w_beat = 0;
+      end else begin
+        if (wr.aw_valid && wr.aw_ready) begin
+          write_t burst;
+          burst.addr  = longint'(wr.aw_addr);
+          burst.beats = int'(wr.aw_len) + 1;
+          burst.tag   = wr.aw_tag;
+          burst.error = hit(write_error_addr, burst.addr, burst.addr + longint'(burst.beats) - 1);
+          aw_queue.push_back(burst);
+          write_bursts++;
+        end
+        if (wr.w_valid && wr.w_ready) begin
+          if (aw_queue.size() == 0) begin
+            fail("W beat before AW");
+          end else begin
+            longint addr;
+            addr = aw_queue[0].addr + w_beat;
+            if (!aw_queue[0].error) memory[addr] = wr.w_data;
+            if (wr.w_strb !== '1) fail("partial HARQ write strobe");
+            w_beat++;
+            if (wr.w_last != (w_beat == aw_queue[0].beats)) fail("w_last misplaced");
+            if (w_beat == aw_queue[0].beats) begin
+              response_t response;
+              response.tag   = aw_queue[0].tag;
+              response.error = aw_queue[0].error;
+              response.due   = cycle + longint'($urandom_range(latency_min, latency_max));
+              response_queue.push_back(response);
+              void'(aw_queue.pop_front());
+              w_beat = 0;
+            end
+          end
+        end
+      end
+      @(posedge clk);
+      #1;
+      wr.aw_ready = rst_n && ($urandom_range(0, 99) < wr_ready_pct);
+      wr.w_ready  = rst_n && ($urandom_range(0, 99) < wr_ready_pct);
+      wr.b_valid  = 0;
+      if (rst_n && response_queue.size() != 0 && response_queue[0].due <= cycle) begin
+        wr.b_valid = 1;
+        wr.b_tag   = response_queue[0].tag;
+        wr.b_error = response_queue[0].error;
+        void'(response_queue.pop_front());
+      end
+    end
+  end
+
+  // REFERENCE SOFT BUFFERS
+  // Expected contents of every beat a successful write-back has defined
+  beat_t expect_memory[longint];
+
+  function automatic int stored_value(longint base, int position);
+    int bit_index = position * 6;
+    logic [5:0] value;
+    for (int b = 0; b < 6; b++) begin
+      longint addr = base + (bit_index + b) / 512;
+      value[b] = expect_memory.exists(addr) ? expect_memory[addr][(bit_index+b)%512] : 1'b0;
+    end
+    return int'(signed'(value));
+  endfunction
+
+  function automatic int saturate(int value);
+    return (value > 31) ? 31 : (value < -31) ? -31 : value;
+  endfunction
+
+  // JOB DESCRIPTION
+  typedef struct {
+    bit     bg2;
+    int     z;
+    int     blocks;
+    int     k_prime;
+    int     ncb;
+    int     stored_span;
+    int     new_span;
+    bit     combine;
+    bit     writeback;
+    bit     skip;
+    longint base;
+    int     abort_block;         // block carrying cmd.abort, -1 for none
+    bit     expect_dep;
+    bit     expect_read_error;
+    bit     expect_write_error;
+    bit     expect_fail;         // the write-back may leave any data
+    bit     barrier;             // start only after every earlier job is done
+    bit     clear_before;        // pulse poison_clear before the job starts
+  } job_t;
+
+  typedef struct {
+    llr_group_t llr;
+    bit         sop;
+    bit         eop;
+    int         job;
+    int         block;
+    bit         check_values;
+    bit         expect_abort;
+  } expect_t;
+
+  expect_t expect_queue      [$];
+  job_t    jobs              [$];
+  int      done_count        [int];
+  int      dep_count         [int];
+  int      read_error_count  [int];
+  int      write_error_count [int];
+  int      jobs_started = 0;
+  int      job_in_flight = 0;
+
+  function automatic int stride_beats(int ncb);
+    return (ncb * 6 + 511) / 512;
+  endfunction
+
+  function automatic int columns_of(job_t job);
+    int info = job.bg2 ? 10 : 22;
+    int rows = (job.new_span + 2 * job.z + job.z - 1) / job.z - info;
+    int max_rows = job.bg2 ? 42 : 46;
+    if (rows < 4) rows = 4;
+    if (rows > max_rows) rows = max_rows;
+    return info + rows;
+  endfunction
+
+  // DRIVER
+  task automatic drive_beat(cb_cmd_t cmd, bit sop, bit eop, int column, int group, llr_group_t llr);
+    while ($urandom_range(
+        0, 99
+    ) >= in_valid_pct) begin
+      llr_in.valid = 0;
+      @(posedge clk);
+      #1;
+    end
+    llr_in.valid = 1;
+    llr_in.sop = sop;
+    llr_in.eop = eop;
+    llr_in.cmd = cmd;
+    llr_in.column = ColumnWidth'(column);
+    llr_in.group = GroupWidth'(group);
+    llr_in.llr = llr;
+    forever begin
+      @(negedge clk);
+      if (llr_in.ready) break;
+    end
+    @(posedge clk);
+    #1;
+    llr_in.valid = 0;
+  endtask
+
+  task automatic run_job(int index);
+    job_t job = jobs[index];
+    int   k = job.bg2 ? 10 * job.z : 22 * job.z;
+    int   columns = columns_of(job);
+    int   groups = (job.z + 31) / 32;
+    int   stride = stride_beats(job.ncb);
+    bit   active_combine;
+    bit   defines_memory;
+    int   tag = index % NumJobs;
+    active_combine = job.combine && !job.skip && !job.expect_dep;
+    defines_memory = job.writeback && !job.skip && !job.expect_dep && !job.expect_fail;
+
+    // Wait for the tag and any barrier
+    if (index >= NumJobs) begin
+      while (done_count[index-NumJobs] == 0) @(posedge clk);
+    end
+    if (job.barrier) begin
+      for (int earlier = 0; earlier < index; earlier++) begin
+        while (done_count[earlier] == 0) @(posedge clk);
+      end
+    end
+    if (job.clear_before) begin
+      #1;
+      status.poison_clear = 1;
+      @(posedge clk);
+      #1;
+      status.poison_clear = 0;
+    end
+    #1;
+
+    job_in_flight = index;
+    for (int block = 0; block < job.blocks; block++) begin
+      cb_cmd_t cmd;
+      longint block_base = job.base + longint'(block * stride);
+      int writeback_values[];
+      writeback_values = new[job.new_span];
+      cmd = '0;
+      cmd.job = job_tag_t'(tag);
+      cmd.index = CbIndexWidth'(block);
+      cmd.first = (block == 0);
+      cmd.last = (block == job.blocks - 1);
+      cmd.skip = job.skip;
+      cmd.abort = job.skip || (block == job.abort_block);
+      cmd.base_graph = job.bg2;
+      cmd.z = ZWidth'(job.z);
+      cmd.k_prime = KWidth'(job.k_prime);
+      cmd.k = KWidth'(k);
+      cmd.ncb = NcbWidth'(job.ncb);
+      cmd.harq_combine = job.combine;
+      cmd.harq_writeback = job.writeback;
+      cmd.stored_span = NcbWidth'(job.stored_span);
+      cmd.new_span = NcbWidth'(job.new_span);
+      cmd.harq_addr = addr_t'(block_base << 6);
+      cmd.harq_region_end = addr_t'((job.base + longint'(job.blocks * stride)) << 6);
+
+      for (int column = 0; column < columns; column++) begin
+        for (int group = 0; group < groups; group++) begin
+          llr_group_t llr;
+          expect_t expected;
+          llr = '0;
+          expected.llr = '0;
+          for (int lane = 0; lane < 32; lane++) begin
+            int lane_in_column = group * 32 + lane;
+            int bit_index = column * job.z + lane_in_column;
+            int position = bit_index - 2 * job.z;
+            int value = 0;
+            int result;
+            if (column >= 2 && lane_in_column < job.z) begin
+              if (bit_index >= job.k_prime && bit_index < k) value = 31;
+              else if (position < job.ncb) value = $urandom_range(0, 62) - 31;
+            end
+            result = value;
+            if (column >= 2 && lane_in_column < job.z) begin
+              if (bit_index >= job.k_prime && bit_index < k) begin
+                result = 31;
+              end else if (active_combine && position < job.stored_span) begin
+                result = saturate(value + stored_value(block_base, position));
+              end
+              if (position < job.new_span) writeback_values[position] = result;
+            end
+            llr[lane] = LlrWidth'(value);
+            expected.llr[lane] = LlrWidth'(result);
+          end
+          expected.sop = (column == 0 && group == 0);
+          expected.eop = (column == columns - 1 && group == groups - 1);
+          expected.job = index;
+          expected.block = block;
+          expected.check_values = !job.expect_read_error;
+          expected.expect_abort = job.skip || (block == job.abort_block) ||
+              (job.expect_read_error && block > 0);
+          expect_queue.push_back(expected);
+          drive_beat(cmd, expected.sop, expected.eop, column, group, llr);
+        end
+      end
+
+      // Expected write-back of the block
+      if (defines_memory) begin
+        int beats = (job.new_span * 6 + 511) / 512;
+        for (int beat = 0; beat < beats; beat++) begin
+          beat_t data = '0;
+          for (int b = 0; b < 512; b++) begin
+            int position = (beat * 512 + b) / 6;
+            if (position < job.new_span) begin
+              data[b] = writeback_values[position][(beat*512+b)%6];
+            end
+          end
+          expect_memory[block_base+beat] = data;
+        end
+      end else if (job.writeback && job.expect_fail) begin
+        for (int beat = 0; beat < stride; beat++) expect_memory.delete(block_base + beat);
+      end
+    end
+    jobs_started++;
+  endtask
+
+  // OUTPUT CHECK
+  longint beats_out = 0;
+  initial begin
+    llr_out.ready = 0;
+    forever begin
+      @(negedge clk);
+      if (rst_n && llr_out.valid && llr_out.ready) begin
+        if (expect_queue.size() == 0) begin
+          fail("unexpected output beat");
+        end else begin
+          expect_t expected;
+          expected = expect_queue.pop_front();
+          beats_out++;
+          if (llr_out.sop != expected.sop || llr_out.eop != expected.eop) begin
+            fail($sformatf(
+                 "job %0d block %0d: framing sop %0d eop %0d expected %0d %0d column %0d group %0d",
+                 expected.job,
+                 expected.block,
+                 llr_out.sop,
+                 llr_out.eop,
+                 expected.sop,
+                 expected.eop,
+                 llr_out.column,
+                 llr_out.group
+                 ));
+          end
+          if (expected.check_values && llr_out.llr !== expected.llr) begin
+            fail($sformatf(
+                 "job %0d block %0d: values %h expected %h",
+                 expected.job,
+                 expected.block,
+                 llr_out.llr,
+                 expected.llr
+                 ));
+          end
+          if (llr_out.sop && llr_out.cmd.abort != expected.expect_abort) begin
+            fail($sformatf(
+                 "job %0d block %0d: abort %0d", expected.job, expected.block, llr_out.cmd.abort));
+          end
+        end
+      end
+      @(posedge clk);
+      #1;
+      llr_out.ready = ($urandom_range(0, 99) < out_ready_pct);
+    end
+  end
+
+  // EVENTS
+  int job_of_tag[NumJobs];
+  always @(negedge clk) begin
+    if (rst_n && llr_in.valid && llr_in.ready && llr_in.sop && llr_in.cmd.first) begin
+      job_of_tag[llr_in.cmd.job] = job_in_flight;
+    end
+    if (rst_n && evt.valid) begin
+      int index;
+      index = job_of_tag[evt.job];
+      case (evt.code)
+        EVT_HARQ_DONE: done_count[index]++;
+        EVT_HARQ_DEP_FAIL: dep_count[index]++;
+        EVT_HARQ_READ_ERROR: read_error_count[index]++;
+        EVT_HARQ_WRITE_ERROR: write_error_count[index]++;
+        default: fail("unknown event");
+      endcase
+    end
+  end
+
+  // SCENARIO
+  function automatic job_t plain_job(bit bg2, int z, int blocks, longint base, int new_span);
+    job_t job;
+    job = '{default: 0};
+    job.bg2 = bg2;
+    job.z = z;
+    job.blocks = blocks;
+    job.k_prime = (bg2 ? 10 : 22) * z - z / 2;
+    job.ncb = (bg2 ? 50 : 66) * z;
+    job.new_span = new_span;
+    job.writeback = 1;
+    job.base = base;
+    job.abort_block = -1;
+    return job;
+  endfunction
+
+  function automatic job_t again(job_t first, int new_span, bit writeback);
+    job_t job = first;
+    job.combine = 1;
+    job.stored_span = first.new_span;
+    job.new_span = new_span;
+    job.writeback = writeback;
+    job.expect_dep = 0;
+    job.expect_read_error = 0;
+    job.expect_write_error = 0;
+    job.expect_fail = 0;
+    job.barrier = 0;
+    job.clear_before = 0;
+    job.abort_block = -1;
+    return job;
+  endfunction
+
+  localparam longint RegionA = 64'h10000;
+  localparam longint RegionB = 64'h20010;
+  localparam longint RegionC = 64'h30020;
+  localparam longint RegionD = 64'h40030;
+  localparam longint RegionE = 64'h50000;
+  localparam longint RegionF = 64'h60000;
+  localparam longint RegionG = 64'h70000;
+  localparam longint RegionH = 64'h80000;
+
+  task automatic build_scenario();
+    job_t job;
+    job_t first_a;
+    job_t first_d;
+    job_t first_e;
+    job_t first_f;
+
+    // Combining and interlock on one region, then a combine without write-back
+    first_a = plain_job(0, 64, 2, RegionA, 2000);
+    jobs.push_back(first_a);
+    job = again(first_a, 3000, 1);
+    jobs.push_back(job);
+    jobs.push_back(again(job, 3000, 0));
+
+    // Full circular buffer, Z not a multiple of 32
+    job = plain_job(1, 104, 1, RegionB, 5200);
+    jobs.push_back(job);
+    jobs.push_back(again(job, 5200, 1));
+
+    // Smallest lifting size
+    job = plain_job(1, 2, 3, RegionC, 60);
+    jobs.push_back(job);
+    jobs.push_back(again(job, 100, 1));
+
+    // Read error poisons, the next combine fails, a first transmission clears
+    first_d = plain_job(0, 384, 1, RegionD, 9600);
+    jobs.push_back(first_d);
+    job = again(first_d, 9600, 1);
+    job.expect_read_error = 1;
+    job.expect_fail = 1;
+    jobs.push_back(job);
+    read_error_addr.push_back(RegionD + 3);
+    job = again(first_d, 9600, 1);
+    job.expect_dep = 1;
+    jobs.push_back(job);
+    job = plain_job(0, 384, 1, RegionD, 12000);
+    jobs.push_back(job);
+    jobs.push_back(again(job, 12000, 1));
+
+    // Write error and LLR abort poison their regions
+    first_e = plain_job(0, 96, 2, RegionE, 3000);
+    first_e.expect_write_error = 1;
+    first_e.expect_fail = 1;
+    jobs.push_back(first_e);
+    write_error_addr.push_back(RegionE + 2);
+    first_f = plain_job(0, 96, 2, RegionF, 3000);
+    first_f.abort_block = 1;
+    first_f.expect_fail = 1;
+    jobs.push_back(first_f);
+    job = again(first_f, 3000, 1);
+    job.expect_dep = 1;
+    jobs.push_back(job);
+    job = again(first_e, 3000, 0);
+    job.expect_dep = 1;
+    jobs.push_back(job);
+
+    // Combining from a buffer of arbitrary values still pins the fillers
+    job = plain_job(0, 40, 2, RegionH, 2400);
+    for (int beat = 0; beat < 2 * stride_beats(job.ncb); beat++) begin
+      beat_t data;
+      for (int word = 0; word < 16; word++) data[word*32+:32] = $urandom();
+      memory[RegionH+beat] = data;
+      expect_memory[RegionH+beat] = data;
+    end
+    job.combine = 1;
+    job.stored_span = 2400;
+    jobs.push_back(job);
+
+    // A skipped job touches nothing
+    job = again(first_a, 3000, 1);
+    job.skip = 1;
+    jobs.push_back(job);
+
+    // Seven more poisoned regions fill the table, the ninth sets the sticky flag
+    for (int region = 0; region < 7; region++) begin
+      job = plain_job(1, 16, 1, RegionG + region * 64, 400);
+      job.expect_write_error = 1;
+      job.expect_fail = 1;
+      write_error_addr.push_back(RegionG + region * 64);
+      jobs.push_back(job);
+    end
+    job = again(first_a, 3000, 0);
+    job.stored_span = 3000;
+    job.expect_dep = 1;
+    job.barrier = 1;
+    jobs.push_back(job);
+    job = again(first_a, 3000, 1);
+    job.stored_span = 3000;
+    job.barrier = 1;
+    job.clear_before = 1;
+    jobs.push_back(job);
+  endtask
+
+  task automatic check_jobs(int first, int last);
+    for (int index = first; index <= last; index++) begin
+      job_t job = jobs[index];
+      if (done_count[index] != 1)
+        fail($sformatf("job %0d: %0d HARQ_DONE", index, done_count[index]));
+      if ((dep_count[index] != 0) != job.expect_dep)
+        fail($sformatf("job %0d: dependency event", index));
+      if ((read_error_count[index] != 0) != job.expect_read_error) begin
+        fail($sformatf("job %0d: read error events %0d", index, read_error_count[index]));
+      end
+      if ((write_error_count[index] != 0) != job.expect_write_error) begin
+        fail($sformatf("job %0d: write error events %0d", index, write_error_count[index]));
+      end
+      if (dep_count[index] > 1 || read_error_count[index] > 1 || write_error_count[index] > 1) begin
+        fail($sformatf("job %0d: repeated event", index));
+      end
+    end
+  endtask
+
+  task automatic wait_idle(int last);
+    int waited = 0;
+    while ((done_count[last] == 0 || expect_queue.size() != 0) && waited < 200000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 200000) fail("time-out waiting for the jobs to finish");
+    repeat (50) @(posedge clk);
+  endtask
+
+  // Blocks from the one carrying abort on must leave their strides untouched
+  task automatic check_suppressed();
+    foreach (jobs[index]) begin
+      job_t job = jobs[index];
+      if (job.abort_block >= 0 && job.writeback) begin
+        int stride = stride_beats(job.ncb);
+        for (int block = job.abort_block; block < job.blocks; block++) begin
+          for (int beat = 0; beat < stride; beat++) begin
+            if (memory.exists(job.base + longint'(block * stride + beat))) begin
+              fail($sformatf("job %0d block %0d written after abort", index, block));
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic check_memory();
+    int checked = 0;
+    foreach (expect_memory[addr]) begin
+      checked++;
+      if (!memory.exists(addr)) fail($sformatf("beat %h never written", addr));
+      else if (memory[addr] !== expect_memory[addr]) fail($sformatf("beat %h differs", addr));
+    end
+    if (checked < 100) fail($sformatf("only %0d write-back beats checked", checked));
+  endtask
+
+  // SEQUENCE
+  initial begin
+    int sticky_seen;
+    llr_in.valid = 0;
+    llr_in.sop = 0;
+    llr_in.eop = 0;
+    llr_in.cmd = '0;
+    llr_in.column = '0;
+    llr_in.group = '0;
+    llr_in.llr = '0;
+    status.poison_clear = 0;
+    sticky_seen = 0;
+    rst_n = 0;
+    repeat (5) @(posedge clk);
+    #1;
+    rst_n = 1;
+
+    // Functional scenario under back-pressure
+    build_scenario();
+    fork
+      begin
+        for (int index = 0; index < jobs.size(); index++) run_job(index);
+      end
+      begin
+        while (jobs_started < jobs.size()) begin
+          @(posedge clk);
+          if (status.poison_sticky) sticky_seen = 1;
+        end
+      end
+    join
+    wait_idle(jobs.size() - 1);
+    check_jobs(0, jobs.size() - 1);
+    check_memory();
+    check_suppressed();
+    if (!sticky_seen) fail("sticky flag never set");
+    if (status.poison_sticky) fail("sticky flag still set after the clear");
+
+    // Throughput of first transmissions with write-back
+    begin
+      int first;
+      longint start_cycle;
+      longint start_beats;
+      longint expected_beats;
+      real rate;
+      first = jobs.size();
+      expected_beats = 0;
+      out_ready_pct = 100;
+      in_valid_pct = 100;
+      rd_ready_pct = 100;
+      wr_ready_pct = 100;
+      latency_min = 150;
+      latency_max = 200;
+      for (int block = 0; block < 6; block++) begin
+        job_t job;
+        job = plain_job(0, 384, 1, 64'h100000 + block * 512, 9600);
+        jobs.push_back(job);
+        expected_beats += columns_of(job) * 12;
+      end
+      start_cycle = cycle;
+      start_beats = beats_out;
+      for (int index = first; index < jobs.size(); index++) run_job(index);
+      while (beats_out - start_beats < expected_beats) @(posedge clk);
+      rate = real'(expected_beats) / real'(cycle - start_cycle);
+      $display("throughput: %0d beats in %0d cycles, %.3f beats a cycle", expected_beats,
+               cycle - start_cycle, rate);
+      if (rate < 0.95) fail("first transmissions do not stream at one beat a cycle");
+      wait_idle(jobs.size() - 1);
+      check_jobs(first, jobs.size() - 1);
+      check_memory();
+    end
+
+    // Reset in mid-traffic, then a job whose first beat meets the first cycle after reset
+    begin
+      int killed;
+      longint region = 64'h200000;
+      out_ready_pct = 80;
+      rd_ready_pct = 70;
+      wr_ready_pct = 70;
+      latency_min = 10;
+      latency_max = 60;
+      killed = jobs.size();
+      jobs.push_back(plain_job(0, 384, 2, region, 9600));
+      fork
+        run_job(killed);
+      join_none
+      repeat (700) @(posedge clk);
+      #1;
+      rst_n = 0;
+      disable fork;
+      llr_in.valid = 0;
+      repeat (4) @(posedge clk);
+      expect_queue.delete();
+      for (longint beat = 0; beat < 2 * stride_beats(66 * 384); beat++) begin
+        expect_memory.delete(region + beat);
+      end
+      if (evt.valid || llr_out.valid || rd.req_valid || wr.aw_valid || wr.w_valid) begin
+        fail("a port is active in reset");
+      end
+      #1;
+      rst_n = 1;
+      jobs.push_back(plain_job(1, 208, 2, 64'h300000, 9000));
+      jobs.push_back(again(jobs[jobs.size()-1], 10400, 1));
+      in_valid_pct = 100;
+      run_job(killed + 1);
+      in_valid_pct = 85;
+      run_job(killed + 2);
+      wait_idle(jobs.size() - 1);
+      check_jobs(killed + 1, jobs.size() - 1);
+      check_memory();
+    end
+
+    if (errors != 0) $fatal(1, "test-harq: %0d errors", errors);
+    $display("test-harq: 1 passed, 0 failed");
+    $finish;
+  end
+
+  initial begin
+    #50000000;
+    $fatal(1, "test-harq: simulation time-out");
+  end
+
+endmodule

@@ -1,0 +1,374 @@
+// Handshake, interlock and event rules of sfec_harq.
+module sfec_harq_chk
+  import sfec_pkg::*;
+(
+    input logic                           clk,
+    input logic                           rst_n,
+    input logic                           llr_in_valid,
+    input logic                           llr_in_ready,
+    input logic                           llr_in_sop,
+    input job_tag_t                       llr_in_job,
+    input logic                           llr_in_first,
+    input logic                           llr_in_combine,
+    input logic                           llr_out_valid,
+    input logic                           llr_out_ready,
+    input logic                           llr_out_sop,
+    input logic                           llr_out_eop,
+    input cb_cmd_t                        llr_out_cmd,
+    input logic       [  ColumnWidth-1:0] llr_out_column,
+    input logic       [   GroupWidth-1:0] llr_out_group,
+    input llr_group_t                     llr_out_llr,
+    input logic                           rd_req_valid,
+    input logic                           rd_req_ready,
+    input beat_addr_t                     rd_req_addr,
+    input logic       [BurstLenWidth-1:0] rd_req_len,
+    input logic                           rd_rsp_valid,
+    input logic                           rd_rsp_ready,
+    input logic                           rd_rsp_last,
+    input logic                           read_buffer_ready,
+    input logic                           aw_valid,
+    input logic                           aw_ready,
+    input beat_addr_t                     aw_addr,
+    input logic       [BurstLenWidth-1:0] aw_len,
+    input dma_tag_t                       aw_tag,
+    input logic                           w_valid,
+    input logic                           w_ready,
+    input beat_t                          w_data,
+    input logic                           w_last,
+    input logic                           b_valid,
+    input dma_tag_t                       b_tag,
+    input logic                           evt_valid,
+    input job_tag_t                       evt_job,
+    input job_event_e                     evt_code
+);
+
+  localparam int unsigned MaxWrites = 64;
+  localparam int unsigned SlotWidth = $clog2(MaxWrites);
+
+  // HANDSHAKES
+  sfec_chk_handshake #(
+      .Width(unsigned'($bits(sfec_harq_pkg::harq_beat_t)))
+  ) u_llr_out (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (llr_out_valid),
+      .ready  (llr_out_ready),
+      .payload({llr_out_sop, llr_out_eop, llr_out_cmd, llr_out_column, llr_out_group, llr_out_llr})
+  );
+
+  sfec_chk_handshake #(
+      .Width(BeatAddrWidth + BurstLenWidth)
+  ) u_rd_req (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (rd_req_valid),
+      .ready  (rd_req_ready),
+      .payload({rd_req_addr, rd_req_len})
+  );
+
+  sfec_chk_handshake #(
+      .Width(BeatAddrWidth + BurstLenWidth + DmaTagWidth)
+  ) u_aw (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (aw_valid),
+      .ready  (aw_ready),
+      .payload({aw_addr, aw_len, aw_tag})
+  );
+
+  sfec_chk_handshake #(
+      .Width(DataWidth + 1)
+  ) u_w (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (w_valid),
+      .ready  (w_ready),
+      .payload({w_data, w_last})
+  );
+
+  a_read_buffer_room :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_rsp_valid |-> read_buffer_ready)
+  else $error("HARQ read data arrived with no buffer room");
+
+  // READ RESPONSES
+  // Beats of each request return in order with rsp_last on the request's last beat
+  logic [BurstLenWidth-1:0] read_len_fifo[MaxWrites];
+  logic [    SlotWidth-1:0] read_tail_q;
+  logic [    SlotWidth-1:0] read_head_q;
+  logic [      SlotWidth:0] reads_q;
+  logic [BurstLenWidth-1:0] read_beat_q;
+  logic                     rsp_fire;
+
+  assign rsp_fire = rd_rsp_valid && rd_rsp_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_tail_q <= '0;
+      read_head_q <= '0;
+      reads_q     <= '0;
+      read_beat_q <= '0;
+    end else begin
+      if (rd_req_valid && rd_req_ready) begin
+        read_len_fifo[read_tail_q] <= rd_req_len;
+        read_tail_q <= read_tail_q + 1'b1;
+      end
+      if (rsp_fire) begin
+        read_beat_q <= rd_rsp_last ? '0 : read_beat_q + 1'b1;
+        if (rd_rsp_last) begin
+          read_head_q <= read_head_q + 1'b1;
+        end
+      end
+      reads_q <= reads_q + (SlotWidth + 1)'(rd_req_valid && rd_req_ready) -
+          (SlotWidth + 1)'(rsp_fire && rd_rsp_last);
+    end
+  end
+
+  a_response_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_rsp_valid |-> (reads_q != '0))
+  else $error("HARQ read data without a request");
+
+  a_response_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_fire |-> (rd_rsp_last == (read_beat_q == read_len_fifo[read_head_q])))
+  else $error("HARQ read rsp_last does not end the request");
+
+  // OUTSTANDING WRITES
+  // Responses of one client return in request order, so the oldest burst leaves first
+  beat_addr_t                 write_first   [MaxWrites];
+  beat_addr_t                 write_last    [MaxWrites];
+  logic       [SlotWidth-1:0] write_head_q;
+  logic       [SlotWidth-1:0] write_tail_q;
+  logic       [  SlotWidth:0] write_count_q;
+  logic                       aw_fire;
+  logic                       read_fire;
+  logic                       read_overlap;
+  beat_addr_t                 read_last;
+
+  assign aw_fire   = aw_valid && aw_ready;
+  assign read_fire = rd_req_valid && rd_req_ready;
+  assign read_last = rd_req_addr + BeatAddrWidth'(rd_req_len);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_head_q  <= '0;
+      write_tail_q  <= '0;
+      write_count_q <= '0;
+    end else begin
+      if (aw_fire) begin
+        write_first[write_tail_q] <= aw_addr;
+        write_last[write_tail_q]  <= aw_addr + BeatAddrWidth'(aw_len);
+        write_tail_q              <= write_tail_q + 1'b1;
+      end
+      if (b_valid) begin
+        write_head_q <= write_head_q + 1'b1;
+      end
+      write_count_q <= write_count_q + (SlotWidth + 1)'(aw_fire) - (SlotWidth + 1)'(b_valid);
+    end
+  end
+
+  always_comb begin
+    read_overlap = 1'b0;
+    for (int unsigned slot = 0; slot < MaxWrites; slot++) begin
+      if ((SlotWidth + 1)'((SlotWidth'(slot) - write_head_q)) < write_count_q &&
+          (write_first[slot] <= read_last) && (rd_req_addr <= write_last[slot])) begin
+        read_overlap = 1'b1;
+      end
+    end
+  end
+
+  a_no_read_over_pending_write :
+  assert property (@(posedge clk) disable iff (!rst_n) read_fire |-> !read_overlap)
+  else $error("HARQ read overlaps a HARQ write awaiting its response");
+
+  a_write_table_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(aw_fire && !b_valid && (write_count_q == (SlotWidth + 1)'(MaxWrites))))
+  else $error("more HARQ writes outstanding than the checker follows");
+
+  a_response_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> (write_count_q != '0))
+  else $error("HARQ write response without a write");
+
+  // Tags carry the job in their low bits and zeros above
+  job_tag_t b_job;
+
+  assign b_job = job_tag_t'(b_tag);
+
+  a_response_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_valid |-> (b_tag[DmaTagWidth-1:JobTagWidth] == '0))
+  else $error("HARQ write response with a foreign tag");
+
+  // W BEATS PER BURST
+  logic [BurstLenWidth-1:0] burst_len_fifo[MaxWrites];
+  logic [      SlotWidth:0] w_burst_q;
+  logic [    SlotWidth-1:0] w_index_q;
+  logic [BurstLenWidth-1:0] w_beat_q;
+  logic                     w_fire;
+
+  assign w_fire = w_valid && w_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_burst_q <= '0;
+      w_index_q <= '0;
+      w_beat_q  <= '0;
+    end else begin
+      if (aw_fire) begin
+        burst_len_fifo[write_tail_q] <= aw_len;
+      end
+      w_burst_q <= w_burst_q + (SlotWidth + 1)'(aw_fire) - (SlotWidth + 1)'(w_fire && w_last);
+      if (w_fire) begin
+        w_beat_q <= w_last ? '0 : w_beat_q + 1'b1;
+        if (w_last) begin
+          w_index_q <= w_index_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  a_w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) w_valid |-> (w_burst_q != '0))
+  else $error("HARQ W beat before its burst's AW");
+
+  a_w_last_place :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_fire |-> (w_last == (w_beat_q == burst_len_fifo[w_index_q])))
+  else $error("HARQ w_last does not end the burst");
+
+  // JOB EVENTS
+  logic     [NumJobs-1:0] job_open_q;
+  logic     [NumJobs-1:0] last_out_q;
+  logic     [NumJobs-1:0] done_q;
+  job_tag_t               out_job_q;
+  logic                   out_last_q;
+  logic                   in_first;
+  logic                   out_end;
+  job_tag_t               out_job;
+  logic                   out_last;
+
+  assign in_first = llr_in_valid && llr_in_ready && llr_in_sop && llr_in_first;
+  assign out_end  = llr_out_valid && llr_out_ready && llr_out_eop;
+  assign out_job  = llr_out_sop ? llr_out_cmd.job : out_job_q;
+  assign out_last = llr_out_sop ? llr_out_cmd.last : out_last_q;
+
+  always_ff @(posedge clk) begin
+    if (llr_out_valid && llr_out_ready && llr_out_sop) begin
+      out_job_q  <= llr_out_cmd.job;
+      out_last_q <= llr_out_cmd.last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_open_q <= '0;
+      last_out_q <= '0;
+      done_q     <= '0;
+    end else begin
+      for (int unsigned job = 0; job < NumJobs; job++) begin
+        if (in_first && (llr_in_job == job_tag_t'(job))) begin
+          job_open_q[job] <= 1'b1;
+          last_out_q[job] <= 1'b0;
+          done_q[job]     <= 1'b0;
+        end else if (evt_valid && (evt_code == EVT_HARQ_DONE) && (evt_job == job_tag_t'(job))) begin
+          job_open_q[job] <= 1'b0;
+          done_q[job]     <= 1'b1;
+        end
+        if (out_end && out_last && (out_job == job_tag_t'(job))) begin
+          last_out_q[job] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_event_for_open_job :
+  assert property (@(posedge clk) disable iff (!rst_n) evt_valid |-> job_open_q[evt_job])
+  else $error("HARQ event for a job that is not open");
+
+  a_done_after_last_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_valid && (evt_code == EVT_HARQ_DONE) |-> last_out_q[evt_job])
+  else $error("HARQ_DONE before the job's last block left");
+
+  a_one_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_valid && (evt_code == EVT_HARQ_DONE) |-> !done_q[evt_job])
+  else $error("second HARQ_DONE for a job");
+
+  a_event_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_valid |-> (evt_code inside {EVT_HARQ_READ_ERROR, EVT_HARQ_WRITE_ERROR,
+                                      EVT_HARQ_DEP_FAIL, EVT_HARQ_DONE}))
+  else $error("HARQ event with a foreign code");
+
+  // Writes of a job are all acknowledged before its HARQ_DONE
+  logic [SlotWidth:0] job_writes_q[NumJobs];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned job = 0; job < NumJobs; job++) begin
+        job_writes_q[job] <= '0;
+      end
+    end else begin
+      for (int unsigned job = 0; job < NumJobs; job++) begin
+        job_writes_q[job] <= job_writes_q[job] +
+            (SlotWidth + 1)'(aw_fire && (job_tag_t'(aw_tag) == job_tag_t'(job))) -
+            (SlotWidth + 1)'(b_valid && (b_job == job_tag_t'(job)));
+      end
+    end
+  end
+
+  // A combining block starts only when no write of its job awaits a response
+  a_block_after_job_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      llr_in_valid && llr_in_ready && llr_in_sop && llr_in_combine |->
+      (job_writes_q[llr_in_job] == '0))
+  else $error("combining block started with writes of its job outstanding");
+
+  a_done_after_writes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      evt_valid && (evt_code == EVT_HARQ_DONE) |-> (job_writes_q[evt_job] == '0))
+  else $error("HARQ_DONE with writes of the job outstanding");
+
+endmodule
+
+bind sfec_harq sfec_harq_chk u_harq_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .llr_in_valid     (llr_in.valid),
+    .llr_in_ready     (llr_in.ready),
+    .llr_in_sop       (llr_in.sop),
+    .llr_in_job       (llr_in.cmd.job),
+    .llr_in_first     (llr_in.cmd.first),
+    .llr_in_combine   (llr_in.cmd.harq_combine),
+    .llr_out_valid    (llr_out.valid),
+    .llr_out_ready    (llr_out.ready),
+    .llr_out_sop      (llr_out.sop),
+    .llr_out_eop      (llr_out.eop),
+    .llr_out_cmd      (llr_out.cmd),
+    .llr_out_column   (llr_out.column),
+    .llr_out_group    (llr_out.group),
+    .llr_out_llr      (llr_out.llr),
+    .rd_req_valid     (harq_rd.req_valid),
+    .rd_req_ready     (harq_rd.req_ready),
+    .rd_req_addr      (harq_rd.req_addr),
+    .rd_req_len       (harq_rd.req_len),
+    .rd_rsp_valid     (harq_rd.rsp_valid),
+    .rd_rsp_ready     (harq_rd.rsp_ready),
+    .rd_rsp_last      (harq_rd.rsp_last),
+    .read_buffer_ready(u_reader.fifo_ready),
+    .aw_valid         (harq_wr.aw_valid),
+    .aw_ready         (harq_wr.aw_ready),
+    .aw_addr          (harq_wr.aw_addr),
+    .aw_len           (harq_wr.aw_len),
+    .aw_tag           (harq_wr.aw_tag),
+    .w_valid          (harq_wr.w_valid),
+    .w_ready          (harq_wr.w_ready),
+    .w_data           (harq_wr.w_data),
+    .w_last           (harq_wr.w_last),
+    .b_valid          (harq_wr.b_valid),
+    .b_tag            (harq_wr.b_tag),
+    .evt_valid        (evt.valid),
+    .evt_job          (evt.job),
+    .evt_code         (evt.code)
+);

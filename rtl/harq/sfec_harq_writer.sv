@@ -1,0 +1,206 @@
+// Buffers write-back beats and writes them in bursts once each burst is complete.
+module sfec_harq_writer
+  import sfec_pkg::*;
+  import sfec_harq_pkg::*;
+(
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               run_valid,
+    output logic                               run_ready,
+    input  harq_run_t                          run,
+    input  logic                               beat_valid,
+    output logic                               beat_ready,
+    input  beat_t                              beat_data,
+    input  logic                 [NumJobs-1:0] job_error,
+           sfec_dma_wr_if.client               harq_wr,
+    output logic                               burst_issue_valid,
+    output job_tag_t                           burst_issue_job,
+    output logic                               run_done_valid,
+    output job_tag_t                           run_done_job,
+    output logic                               response_valid,
+    output job_tag_t                           response_job,
+    output logic                               response_error
+);
+
+  localparam int unsigned BufferCountWidth = $clog2(WriteBufferBeats + 4);
+  localparam int unsigned RunCountWidth = $clog2(WriteRunSlots + 1);
+  localparam int unsigned OutstandingWidth = $clog2(MaxWriteBursts + 1);
+  localparam int unsigned QueueCountWidth = $clog2(4 + 1);
+
+  typedef struct packed {
+    logic [BurstLenWidth-1:0] len;
+    logic                     drop;
+  } burst_entry_t;
+
+  harq_run_t                           queued_run;
+  logic                                queued_valid;
+  logic                                queued_ready;
+  // Occupancy is followed by the handshakes and counters instead
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [   RunCountWidth-1:0] run_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                burst_valid;
+  logic                                burst_ready;
+  beat_addr_t                          burst_addr;
+  logic         [   BurstLenWidth-1:0] burst_len;
+  logic                                burst_last;
+  job_tag_t                            burst_job_q;
+  logic         [BufferCountWidth-1:0] unassigned_q;  // buffered beats not yet given to a burst
+  logic                                complete;
+  logic                                presented_q;
+  logic                                drop;
+  logic                                take;
+  logic         [OutstandingWidth-1:0] outstanding_q;
+  logic                                aw_fire;
+  logic                                queue_in_ready;
+  logic                                queue_valid;
+  logic                                queue_pop;
+  burst_entry_t                        queue_head;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [ QueueCountWidth-1:0] queue_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                buffer_valid;
+  logic                                buffer_pop;
+  beat_t                               buffer_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic         [BufferCountWidth-1:0] buffer_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [   BurstLenWidth-1:0] beat_index_q;
+  logic                                head_last;
+
+  // RUN QUEUE
+  sfec_fifo #(
+      .Width($bits(harq_run_t)),
+      .Depth(WriteRunSlots)
+  ) u_runs (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (run_valid),
+      .in_ready (run_ready),
+      .in_data  (run),
+      .out_valid(queued_valid),
+      .out_ready(queued_ready),
+      .out_data (queued_run),
+      .count    (run_count)
+  );
+
+  sfec_burst_split u_split (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (queued_valid),
+      .in_ready (queued_ready),
+      .in_addr  (queued_run.addr),
+      .in_beats (20'(queued_run.beats)),
+      .out_valid(burst_valid),
+      .out_ready(burst_ready),
+      .out_addr (burst_addr),
+      .out_len  (burst_len),
+      .out_last (burst_last)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      burst_job_q <= '0;
+    end else if (queued_valid && queued_ready) begin
+      burst_job_q <= queued_run.job;
+    end
+  end
+
+  // BURST ISSUE
+  // A burst is offered only when all its beats are buffered. The drop decision for a
+  // failed job is frozen once the burst is on the AW channel.
+  assign complete = ({1'b0, unassigned_q} >= (BufferCountWidth + 1)'(burst_len) + 1'b1);
+  assign drop = job_error[burst_job_q] && !presented_q;
+  assign harq_wr.aw_valid = rst_n && burst_valid && complete && !drop && queue_in_ready &&
+      (outstanding_q != OutstandingWidth'(MaxWriteBursts));
+  assign harq_wr.aw_addr = burst_addr;
+  assign harq_wr.aw_len = burst_len;
+  assign harq_wr.aw_tag = dma_tag_t'(burst_job_q);
+  assign aw_fire = harq_wr.aw_valid && harq_wr.aw_ready;
+  assign take = aw_fire || (burst_valid && complete && drop && queue_in_ready);
+  assign burst_ready = take;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      presented_q <= 1'b0;
+    end else if (aw_fire) begin
+      presented_q <= 1'b0;
+    end else if (harq_wr.aw_valid) begin
+      presented_q <= 1'b1;
+    end
+  end
+
+  assign burst_issue_valid = aw_fire;
+  assign burst_issue_job = burst_job_q;
+  assign run_done_valid = take && burst_last;
+  assign run_done_job = burst_job_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      unassigned_q  <= '0;
+      outstanding_q <= '0;
+    end else begin
+      unassigned_q <= unassigned_q + BufferCountWidth'(beat_valid && beat_ready) -
+          (take ? BufferCountWidth'(burst_len) + 1'b1 : '0);
+      outstanding_q <= outstanding_q + OutstandingWidth'(aw_fire) -
+          OutstandingWidth'(harq_wr.b_valid);
+    end
+  end
+
+  // BEAT BUFFER
+  sfec_ram_fifo #(
+      .Width(DataWidth),
+      .Depth(WriteBufferBeats)
+  ) u_buffer (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (beat_valid),
+      .in_ready (beat_ready),
+      .in_data  (beat_data),
+      .out_valid(buffer_valid),
+      .out_ready(buffer_pop),
+      .out_data (buffer_data),
+      .count    (buffer_count)
+  );
+
+  // W BEATS
+  // Taken bursts are replayed in order; a dropped burst's beats leave the buffer unsent
+  sfec_fifo #(
+      .Width($bits(burst_entry_t)),
+      .Depth(4)
+  ) u_taken (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (take),
+      .in_ready (queue_in_ready),
+      .in_data  ({burst_len, !aw_fire}),
+      .out_valid(queue_valid),
+      .out_ready(queue_pop),
+      .out_data (queue_head),
+      .count    (queue_count)
+  );
+
+  assign head_last = (beat_index_q == queue_head.len);
+  assign harq_wr.w_valid = rst_n && queue_valid && !queue_head.drop && buffer_valid;
+  assign harq_wr.w_data = buffer_data;
+  assign harq_wr.w_strb = '1;
+  assign harq_wr.w_last = head_last;
+  assign buffer_pop = queue_valid && buffer_valid && (queue_head.drop || harq_wr.w_ready);
+  assign queue_pop = buffer_pop && head_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_index_q <= '0;
+    end else if (queue_pop) begin
+      beat_index_q <= '0;
+    end else if (buffer_pop) begin
+      beat_index_q <= beat_index_q + 1'b1;
+    end
+  end
+
+  // RESPONSES
+  assign response_valid = harq_wr.b_valid;
+  assign response_job   = job_tag_t'(harq_wr.b_tag);
+  assign response_error = harq_wr.b_error;
+
+endmodule
