@@ -154,7 +154,8 @@ Global registers
      - code blocks decoded by both engines
 
 An engine is busy in a cycle when it holds a block between the start of its first
-iteration and the end of its hard-decision read-out.
+iteration and the end of its hard-decision read-out, cycles in which the read-out
+waits for room in the output buffer included.
 
 Ring registers
 ~~~~~~~~~~~~~~
@@ -646,16 +647,20 @@ A read of a job's HARQ region is never issued while a HARQ write of an earlier j
 to an overlapping region, or an earlier block's write of the same job, is awaiting
 its B response. Jobs on one region therefore see each other's results in ring order.
 
-When a job with ``harq_writeback`` receives an error response on its LLR reads,
-HARQ reads or HARQ writes before its last HARQ write is acknowledged, its region is
-poisoned. A later job that combines from a region overlapping a poisoned one
-completes with HARQ_DEP: it reads and writes no HARQ data and writes no payload. A
-job that writes back without combining, and succeeds, clears poison entries that its
-region covers. The poison table holds 8 regions. When it is full and another region
-is poisoned, the sticky flag (``STATUS[4]``) is set and every combining job fails
-with HARQ_DEP until ``HARQ_CTRL[0]`` is written. An error after the job's HARQ writes
-are all acknowledged (a payload write, say) fails the job with AXI_ERROR and poisons
-nothing.
+Poisoning is decided when the job's last HARQ write is acknowledged, from the error
+responses the job has received until then. A job with ``harq_writeback`` that has
+received an error response on any of its reads or writes by that point poisons its
+region, because its remaining blocks skip their write-back. A job that writes back
+without combining and has received no error response by that point clears the poison
+entries that its region covers. An error that arrives later (a payload write of a
+single-block job, say) fails the job with AXI_ERROR and changes no poison entry.
+
+A later job that combines from a region overlapping a poisoned one completes with
+HARQ_DEP. It reads and writes no HARQ data and writes no payload. The poison table
+holds 8 regions. When it is full and another region is poisoned, the sticky flag
+(``STATUS[4]``) is set and every combining job fails with HARQ_DEP until
+``HARQ_CTRL[0]`` is written. A clear in the same cycle as a new poisoning keeps the
+new region.
 
 Rows and decoding
 ~~~~~~~~~~~~~~~~~

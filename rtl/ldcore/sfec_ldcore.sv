@@ -5,17 +5,19 @@ module sfec_ldcore
 #(
     parameter int unsigned Lanes = NumLanes
 ) (
-    input logic       clk,
-    input logic       rst_n,
-    sfec_eng_if.core  eng
+    input logic            clk,
+    input logic            rst_n,
+          sfec_eng_if.core eng
 );
 
   localparam int unsigned Groups = Lanes / GroupLanes;
   localparam int unsigned QAddrWidth = $clog2(NumSlots * MaxDegree);
   localparam int unsigned RowAddrWidth = $clog2(MaxRows);
 
+  typedef cn_record_t [GroupLanes-1:0] cn_group_t;
+  typedef q_entry_t [Lanes-1:0] q_vector_t;
+
   typedef struct packed {
-    logic                   valid;
     logic                   readout;
     logic [SlotWidth-1:0]   slot;
     logic [DegreeWidth-1:0] index;
@@ -26,12 +28,7 @@ module sfec_ldcore
   } read_tag_t;
 
   typedef struct packed {
-    logic                   valid;
     logic [ColumnWidth-1:0] column;
-    logic [SlotWidth-1:0]   slot;
-    logic [DegreeWidth-1:0] index;
-    logic                   first;
-    logic                   last;
     logic [MaxSegments-1:0] segments;
   } write_tag_t;
 
@@ -39,12 +36,13 @@ module sfec_ldcore
   // Rotation by s within Z uses s, s + Lanes - Z and Z - s.
   logic [ShiftWidth-1:0] wrap_offset;
 
-  assign wrap_offset = ShiftWidth'(Lanes) - ShiftWidth'(eng.z);
+  assign wrap_offset = ShiftWidth'(Lanes) - eng.z;
 
   // BANKS
   app_t [NumBanks-1:0][Lanes-1:0] bank_read_data;
   app_t [Lanes-1:0] write_app;
   logic [Groups-1:0] write_groups;
+  logic write_valid_4;
   write_tag_t write_tag_4;
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank
@@ -52,20 +50,23 @@ module sfec_ldcore
         .Lanes(Lanes)
     ) u_bank (
         .clk         (clk),
-        .load_we     (eng.load_valid && (eng.load_bank == 1'(bank))),
+        .load_we     (eng.load_valid && (eng.load_bank == 1'(unsigned'(bank)))),
         .load_column (eng.load_column),
         .load_group  (eng.load_group),
         .load_llr    (eng.load_llr),
-        .write_groups((eng.decode_bank == 1'(bank)) ? write_groups : '0),
+        .write_groups((eng.decode_bank == 1'(unsigned'(bank))) ? write_groups : '0),
         .write_column(write_tag_4.column),
         .write_data  (write_app),
-        .read_enable (eng.rd_valid && (eng.decode_bank == 1'(bank))),
+        .read_enable (eng.rd_valid && (eng.decode_bank == 1'(unsigned'(bank)))),
         .read_column (eng.rd_column),
         .read_data   (bank_read_data[bank])
     );
   end
 
   // READ PIPELINE
+  logic read_valid_1;
+  logic read_valid_2;
+  logic read_valid_3;
   read_tag_t read_tag_1;
   read_tag_t read_tag_2;
   read_tag_t read_tag_3;
@@ -76,13 +77,13 @@ module sfec_ldcore
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_tag_1.valid <= 1'b0;
-      read_tag_2.valid <= 1'b0;
-      read_tag_3.valid <= 1'b0;
+      read_valid_1 <= 1'b0;
+      read_valid_2 <= 1'b0;
+      read_valid_3 <= 1'b0;
     end else begin
-      read_tag_1.valid <= eng.rd_valid;
-      read_tag_2.valid <= read_tag_1.valid;
-      read_tag_3.valid <= read_tag_2.valid;
+      read_valid_1 <= eng.rd_valid;
+      read_valid_2 <= read_valid_1;
+      read_valid_3 <= read_valid_2;
     end
   end
 
@@ -96,10 +97,10 @@ module sfec_ldcore
     read_tag_1.fresh   <= eng.rd_fresh;
     read_near_1        <= eng.rd_shift;
     read_far_1         <= eng.rd_shift + wrap_offset;
-    read_limit_1       <= ShiftWidth'(eng.z) - eng.rd_shift;
+    read_limit_1       <= eng.z - eng.rd_shift;
     read_bank_1        <= eng.decode_bank;
-    read_tag_2[$bits(read_tag_t)-2:0] <= read_tag_1[$bits(read_tag_t)-2:0];
-    read_tag_3[$bits(read_tag_t)-2:0] <= read_tag_2[$bits(read_tag_t)-2:0];
+    read_tag_2         <= read_tag_1;
+    read_tag_3         <= read_tag_2;
   end
 
   app_t [Lanes-1:0] read_app;
@@ -125,53 +126,66 @@ module sfec_ldcore
     if (!rst_n) begin
       eng.hd_valid <= 1'b0;
     end else begin
-      eng.hd_valid <= read_tag_1.valid && read_tag_1.readout;
+      eng.hd_valid <= read_valid_1 && read_tag_1.readout;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      eng.hd[lane] <= read_app[lane][AppWidth-1];
+      eng.hd[lane] <= negative(read_app[lane]);
     end
   end
 
   // CHECK-NODE STORE
-  logic                              cn_we;
-  logic [RowAddrWidth-1:0]           cn_waddr;
-  cn_record_t [Lanes-1:0]            cn_wdata;
-  cn_record_t [Lanes-1:0]            cn_rdata;
-  logic                              cn_re;
+  logic                                                 cn_we;
+  logic       [RowAddrWidth-1:0]                        cn_waddr;
+  cn_record_t [       Lanes-1:0]                        cn_wdata;
+  cn_record_t [       Lanes-1:0]                        cn_rdata;
+  logic       [      Groups-1:0][$bits(cn_group_t)-1:0] cn_group_rdata;
+  logic                                                 cn_re;
 
   // Read once per layer; the RAM output holds for the rest of the layer.
-  assign cn_re = read_tag_2.valid && !read_tag_2.readout && read_tag_2.first && !read_tag_2.fresh;
+  assign cn_re = read_valid_2 && !read_tag_2.readout && read_tag_2.first && !read_tag_2.fresh;
 
-  sfec_ram_1r1w #(
-      .Width($bits(cn_record_t) * Lanes),
-      .Depth(MaxRows)
-  ) u_cn_store (
-      .clk  (clk),
-      .we   (cn_we),
-      .waddr(cn_waddr),
-      .wdata(cn_wdata),
-      .re   (cn_re),
-      .raddr(RowAddrWidth'(read_tag_2.row)),
-      .rdata(cn_rdata)
-  );
+  for (genvar group = 0; group < Groups; group++) begin : g_cn_store
+    localparam int unsigned First = unsigned'(group) * GroupLanes;
+
+    cn_group_t group_wdata;
+    cn_group_t group_rdata;
+
+    assign group_wdata = cn_wdata[First+:GroupLanes];
+    assign cn_rdata[First+:GroupLanes] = group_rdata;
+
+    sfec_ram_1r1w #(
+        .Width($bits(cn_group_t)),
+        .Depth(MaxRows)
+    ) u_ram (
+        .clk  (clk),
+        .we   (cn_we),
+        .waddr(cn_waddr),
+        .wdata($bits(cn_group_t)'(group_wdata)),
+        .re   (cn_re),
+        .raddr(read_tag_2.row),
+        .rdata(cn_group_rdata[group])
+    );
+
+    assign group_rdata = cn_group_t'(cn_group_rdata[group]);
+  end
 
   // CHECK-NODE UNITS
-  logic                   q_we;
-  logic [QAddrWidth-1:0]  q_waddr;
-  q_entry_t [Lanes-1:0]   q_wdata;
-  logic                   final_valid;
-  logic [SlotWidth-1:0]   final_slot;
-  cn_final_t [Lanes-1:0]  final_data;
+  logic                       q_we;
+  logic      [QAddrWidth-1:0] q_waddr;
+  q_entry_t  [     Lanes-1:0] q_wdata;
+  logic                       final_valid;
+  logic      [ SlotWidth-1:0] final_slot;
+  cn_final_t [     Lanes-1:0] final_data;
 
   sfec_ldcore_cnu #(
       .Lanes(Lanes)
   ) u_cnu (
       .clk        (clk),
       .rst_n      (rst_n),
-      .valid      (read_tag_3.valid && !read_tag_3.readout),
+      .valid      (read_valid_3 && !read_tag_3.readout),
       .slot       (read_tag_3.slot),
       .index      (read_tag_3.index),
       .row        (read_tag_3.row),
@@ -193,22 +207,32 @@ module sfec_ldcore
 
   // Q BUFFER
   q_entry_t [Lanes-1:0] q_rdata;
+  logic [$bits(q_vector_t)-1:0] q_buffer_rdata;
 
   sfec_ram_1r1w #(
-      .Width($bits(q_entry_t) * Lanes),
+      .Width($bits(q_vector_t)),
       .Depth(NumSlots * MaxDegree)
   ) u_q_buffer (
       .clk  (clk),
       .we   (q_we),
       .waddr(q_waddr),
-      .wdata(q_wdata),
+      .wdata($bits(q_vector_t)'(q_wdata)),
       .re   (eng.wr_valid),
       .raddr(QAddrWidth'(eng.wr_slot) * QAddrWidth'(MaxDegree) + QAddrWidth'(eng.wr_index)),
-      .rdata(q_rdata)
+      .rdata(q_buffer_rdata)
   );
 
+  assign q_rdata = q_vector_t'(q_buffer_rdata);
+
   // WRITE PIPELINE
+  logic write_valid_1;
+  logic write_valid_2;
+  logic write_valid_3;
   write_tag_t write_tag_1;
+  logic [SlotWidth-1:0] write_slot_1;
+  logic [DegreeWidth-1:0] write_index_1;
+  logic write_first_1;
+  logic write_last_1;
   write_tag_t write_tag_2;
   write_tag_t write_tag_3;
   logic [ShiftWidth-1:0] write_near_1;
@@ -220,34 +244,34 @@ module sfec_ldcore
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      write_tag_1.valid <= 1'b0;
-      write_tag_2.valid <= 1'b0;
-      write_tag_3.valid <= 1'b0;
-      write_tag_4.valid <= 1'b0;
+      write_valid_1 <= 1'b0;
+      write_valid_2 <= 1'b0;
+      write_valid_3 <= 1'b0;
+      write_valid_4 <= 1'b0;
     end else begin
-      write_tag_1.valid <= eng.wr_valid;
-      write_tag_2.valid <= write_tag_1.valid;
-      write_tag_3.valid <= write_tag_2.valid;
-      write_tag_4.valid <= write_tag_3.valid;
+      write_valid_1 <= eng.wr_valid;
+      write_valid_2 <= write_valid_1;
+      write_valid_3 <= write_valid_2;
+      write_valid_4 <= write_valid_3;
     end
   end
 
   always_ff @(posedge clk) begin
     write_tag_1.column   <= eng.wr_column;
-    write_tag_1.slot     <= eng.wr_slot;
-    write_tag_1.index    <= eng.wr_index;
-    write_tag_1.first    <= eng.wr_first;
-    write_tag_1.last     <= eng.wr_last;
     write_tag_1.segments <= eng.wr_segments;
+    write_slot_1         <= eng.wr_slot;
+    write_index_1        <= eng.wr_index;
+    write_first_1        <= eng.wr_first;
+    write_last_1         <= eng.wr_last;
     write_near_1         <= eng.wr_shift;
     write_far_1          <= eng.wr_shift + wrap_offset;
-    write_limit_1        <= ShiftWidth'(eng.z) - eng.wr_shift;
+    write_limit_1        <= eng.z - eng.wr_shift;
     write_near_2         <= write_near_1;
     write_far_2          <= write_far_1;
     write_limit_2        <= write_limit_1;
-    write_tag_2[$bits(write_tag_t)-2:0] <= write_tag_1[$bits(write_tag_t)-2:0];
-    write_tag_3[$bits(write_tag_t)-2:0] <= write_tag_2[$bits(write_tag_t)-2:0];
-    write_tag_4[$bits(write_tag_t)-2:0] <= write_tag_3[$bits(write_tag_t)-2:0];
+    write_tag_2          <= write_tag_1;
+    write_tag_3          <= write_tag_2;
+    write_tag_4          <= write_tag_3;
   end
 
   app_t [Lanes-1:0] update_app;
@@ -262,11 +286,11 @@ module sfec_ldcore
       .final_valid(final_valid),
       .final_slot (final_slot),
       .final_data (final_data),
-      .valid      (write_tag_1.valid),
-      .slot       (write_tag_1.slot),
-      .index      (write_tag_1.index),
-      .first      (write_tag_1.first),
-      .last       (write_tag_1.last),
+      .valid      (write_valid_1),
+      .slot       (write_slot_1),
+      .index      (write_index_1),
+      .first      (write_first_1),
+      .last       (write_last_1),
       .q_entry    (q_rdata),
       .app        (update_app),
       .et_valid   (eng.et_valid),
@@ -289,13 +313,14 @@ module sfec_ldcore
   // SEGMENT WRITE ENABLES
   always_comb begin
     for (int unsigned group = 0; group < Groups; group++) begin
-      int unsigned segment;
+      logic [SegmentWidth-1:0] segment;
       case (eng.pack)
-        PACK_TWO: segment = (group * GroupLanes) / (Lanes / 2);
-        PACK_FOUR: segment = (group * GroupLanes) / (Lanes / 4);
-        default: segment = 0;
+        PACK_ONE:  segment = '0;
+        PACK_TWO:  segment = SegmentWidth'((group * GroupLanes) / (Lanes / 2));
+        PACK_FOUR: segment = SegmentWidth'((group * GroupLanes) / (Lanes / 4));
+        default:   segment = '0;
       endcase
-      write_groups[group] = write_tag_4.valid && write_tag_4.segments[segment];
+      write_groups[group] = write_valid_4 && write_tag_4.segments[segment];
     end
   end
 

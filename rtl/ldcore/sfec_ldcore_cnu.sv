@@ -7,30 +7,30 @@ module sfec_ldcore_cnu
     localparam int unsigned QAddrWidth = $clog2(NumSlots * MaxDegree),
     localparam int unsigned RowAddrWidth = $clog2(MaxRows)
 ) (
-    input  logic                                     clk,
-    input  logic                                     rst_n,
+    input  logic                          clk,
+    input  logic                          rst_n,
     // ROTATED APP VALUES
-    input  logic                                     valid,
-    input  logic       [   SlotWidth-1:0]            slot,
-    input  logic       [ DegreeWidth-1:0]            index,
-    input  logic       [    RowWidth-1:0]            row,
-    input  logic                                     first,
-    input  logic                                     last,
-    input  logic                                     fresh,
-    input  app_t       [       Lanes-1:0]            app,
-    input  cn_record_t [       Lanes-1:0]            record,    // old messages of the row
+    input  logic                          valid,
+    input  logic       [   SlotWidth-1:0] slot,
+    input  logic       [ DegreeWidth-1:0] index,
+    input  logic       [    RowWidth-1:0] row,
+    input  logic                          first,
+    input  logic                          last,
+    input  logic                          fresh,
+    input  app_t       [       Lanes-1:0] app,
+    input  cn_record_t [       Lanes-1:0] record,       // old messages of the row
     // Q BUFFER WRITE
-    output logic                                     q_we,
-    output logic       [  QAddrWidth-1:0]            q_addr,
-    output q_entry_t   [       Lanes-1:0]            q_data,
+    output logic                          q_we,
+    output logic       [  QAddrWidth-1:0] q_addr,
+    output q_entry_t   [       Lanes-1:0] q_data,
     // CHECK-NODE STORE WRITE
-    output logic                                     cn_we,
-    output logic       [RowAddrWidth-1:0]            cn_addr,
-    output cn_record_t [       Lanes-1:0]            cn_data,
+    output logic                          cn_we,
+    output logic       [RowAddrWidth-1:0] cn_addr,
+    output cn_record_t [       Lanes-1:0] cn_data,
     // FINALIZED LAYER
-    output logic                                     final_valid,
-    output logic       [   SlotWidth-1:0]            final_slot,
-    output cn_final_t  [       Lanes-1:0]            final_data
+    output logic                          final_valid,
+    output logic       [   SlotWidth-1:0] final_slot,
+    output cn_final_t  [       Lanes-1:0] final_data
 );
 
   typedef struct packed {
@@ -47,17 +47,15 @@ module sfec_ldcore_cnu
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       msg_mag_t magnitude;
-      logic signed [AppWidth+1:0] old_message;
+      sum_t old_message;
       magnitude = (index == record[lane].index) ? record[lane].mag2 : record[lane].mag1;
       if (fresh) begin
         old_message = '0;
-      end else if (record[lane].signs[index]) begin
-        old_message = -(AppWidth + 2)'(magnitude);
       end else begin
-        old_message = (AppWidth + 2)'(magnitude);
+        old_message = message_value(record[lane].signs[index], magnitude);
       end
-      q_next[lane].q = sat_app((AppWidth + 2)'(app[lane]) - old_message);
-      q_next[lane].old_sign = app[lane][AppWidth-1];
+      q_next[lane].q = sat_app(widen(app[lane]) - old_message);
+      q_next[lane].old_sign = negative(app[lane]);
     end
   end
 
@@ -107,8 +105,8 @@ module sfec_ldcore_cnu
       end else begin
         start = running[lane];
       end
-      sign = q_data[lane].q[AppWidth-1];
-      magnitude = sign ? app_mag_t'(-q_data[lane].q) : app_mag_t'(q_data[lane].q);
+      sign = negative(q_data[lane].q);
+      magnitude = magnitude_of(q_data[lane].q);
       running_next[lane] = start;
       running_next[lane].parity = start.parity ^ sign;
       running_next[lane].signs[index_q] = sign;
@@ -164,7 +162,7 @@ module sfec_ldcore_cnu
   end
 
   assign cn_we       = finalize_q;
-  assign cn_addr     = RowAddrWidth'(final_row_q);
+  assign cn_addr     = final_row_q;
   assign final_valid = finalize_q;
   assign final_slot  = final_slot_q;
 

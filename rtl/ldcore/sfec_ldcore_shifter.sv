@@ -6,13 +6,13 @@ module sfec_ldcore_shifter
     parameter int unsigned Lanes = NumLanes,
     parameter int unsigned Width = AppWidth
 ) (
-    input  logic                             clk,
-    input  logic [Lanes-1:0][     Width-1:0] data_in,
-    input  pack_e                            pack,
-    input  logic [ ShiftWidth-1:0]           shift_near,  // s
-    input  logic [ ShiftWidth-1:0]           shift_far,   // s + Lanes - Z
-    input  logic [ ShiftWidth-1:0]           limit,       // Z - s
-    output logic [Lanes-1:0][     Width-1:0] data_out
+    input  logic                              clk,
+    input  logic  [     Lanes-1:0][Width-1:0] data_in,
+    input  pack_e                             pack,
+    input  logic  [ShiftWidth-1:0]            shift_near,  // s
+    input  logic  [ShiftWidth-1:0]            shift_far,   // s + Lanes - Z
+    input  logic  [ShiftWidth-1:0]            limit,       // Z - s
+    output logic  [     Lanes-1:0][Width-1:0] data_out
 );
 
   // Output lane l of a segment takes lane (l + s) mod Z of the same segment. Two full-width
@@ -27,17 +27,18 @@ module sfec_ldcore_shifter
     vector_t result;
     int unsigned step;
     step = (1 << stage) % Lanes;
-    for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      result[lane] = value[(lane+step)%Lanes];
+    for (int unsigned position = 0; position < Lanes; position++) begin
+      result[position] = value[(position+step)%Lanes];
     end
     return result;
   endfunction
 
   function automatic logic [ShiftWidth-1:0] local_lane(pack_e mode, int unsigned lane);
     case (mode)
-      PACK_TWO: return ShiftWidth'(lane % (Lanes / 2));
+      PACK_ONE:  return ShiftWidth'(lane);
+      PACK_TWO:  return ShiftWidth'(lane % (Lanes / 2));
       PACK_FOUR: return ShiftWidth'(lane % (Lanes / 4));
-      default: return ShiftWidth'(lane);
+      default:   return ShiftWidth'(lane);
     endcase
   endfunction
 

@@ -5,26 +5,26 @@ module sfec_ldcore_update
 #(
     parameter int unsigned Lanes = NumLanes
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic      [     ZWidth-1:0]            z,
-    input  pack_e                                  pack,
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic      [     ZWidth-1:0] z,
+    input  pack_e                       pack,
     // FINALIZED LAYERS
-    input  logic                                   final_valid,
-    input  logic      [  SlotWidth-1:0]            final_slot,
-    input  cn_final_t [      Lanes-1:0]            final_data,
+    input  logic                        final_valid,
+    input  logic      [  SlotWidth-1:0] final_slot,
+    input  cn_final_t [      Lanes-1:0] final_data,
     // Q BUFFER READ DATA
-    input  logic                                   valid,
-    input  logic      [  SlotWidth-1:0]            slot,
-    input  logic      [DegreeWidth-1:0]            index,
-    input  logic                                   first,
-    input  logic                                   last,
-    input  q_entry_t  [      Lanes-1:0]            q_entry,
+    input  logic                        valid,
+    input  logic      [  SlotWidth-1:0] slot,
+    input  logic      [DegreeWidth-1:0] index,
+    input  logic                        first,
+    input  logic                        last,
+    input  q_entry_t  [      Lanes-1:0] q_entry,
     // NEW APP VALUES, ROTATED
-    output app_t      [      Lanes-1:0]            app,
+    output app_t      [      Lanes-1:0] app,
     // EARLY-TERMINATION CHECK OF THE LAYER
-    output logic                                   et_valid,
-    output logic      [MaxSegments-1:0]            et_ok
+    output logic                        et_valid,
+    output logic      [MaxSegments-1:0] et_ok
 );
 
   // SLOT RECORDS
@@ -43,16 +43,11 @@ module sfec_ldcore_update
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       cn_final_t record;
-      msg_mag_t magnitude;
-      logic signed [AppWidth+1:0] message;
+      msg_mag_t  magnitude;
       record = slot_record[slot][lane];
       magnitude = (index == record.index) ? record.mag2 : record.mag1;
-      if (record.parity ^ q_entry[lane].q[AppWidth-1]) begin
-        message = -(AppWidth + 2)'(magnitude);
-      end else begin
-        message = (AppWidth + 2)'(magnitude);
-      end
-      app_next[lane] = sat_app((AppWidth + 2)'(q_entry[lane].q) + message);
+      app_next[lane] = sat_app(widen(q_entry[lane].q) +
+                               message_value(record.parity ^ negative(q_entry[lane].q), magnitude));
       old_sign_next[lane] = q_entry[lane].old_sign;
     end
   end
@@ -86,7 +81,7 @@ module sfec_ldcore_update
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       logic new_sign;
-      new_sign = app[lane][AppWidth-1];
+      new_sign = negative(app[lane]);
       parity_next[lane] = (first_q ? 1'b0 : parity[lane]) ^ new_sign;
       changed_next[lane] = (first_q ? 1'b0 : changed[lane]) | (new_sign ^ old_sign_q[lane]);
     end
@@ -102,17 +97,19 @@ module sfec_ldcore_update
   // LAYER VERDICT
   function automatic int unsigned segment_of(pack_e mode, int unsigned lane);
     case (mode)
-      PACK_TWO: return lane / (Lanes / 2);
+      PACK_ONE:  return 0;
+      PACK_TWO:  return lane / (Lanes / 2);
       PACK_FOUR: return lane / (Lanes / 4);
-      default: return 0;
+      default:   return 0;
     endcase
   endfunction
 
   function automatic int unsigned local_lane(pack_e mode, int unsigned lane);
     case (mode)
-      PACK_TWO: return lane % (Lanes / 2);
+      PACK_ONE:  return lane;
+      PACK_TWO:  return lane % (Lanes / 2);
       PACK_FOUR: return lane % (Lanes / 4);
-      default: return lane;
+      default:   return lane;
     endcase
   endfunction
 

@@ -84,26 +84,21 @@ def improve(rows, reads, writes, targets, rounds, seed):
 
 
 def emit_table(name, width, entries, comment):
-    lines = [f"  // {comment}", f"  localparam logic [{len(entries) - 1}:0][{MAX_DEGREE - 1}:0][{width - 1}:0] {name} = {{"]
+    lines = [f"  // {comment}",
+             f"  localparam logic [{width - 1}:0] {name}[{len(entries)}][{MAX_DEGREE}] = '{{"]
     body = []
-    for row in reversed(range(len(entries))):
-        padded = list(entries[row]) + [0] * (MAX_DEGREE - len(entries[row]))
-        values = ", ".join(f"{width}'d{v}" for v in reversed(padded))
-        body.append(f"      {{{values}}}")
+    for row in entries:
+        padded = list(row) + [0] * (MAX_DEGREE - len(row))
+        body.append("      '{" + ", ".join(str(v) for v in padded) + "}")
     lines.append(",\n".join(body))
     lines.append("  };")
     return "\n".join(lines)
 
 
-def emit_degrees(name, rows):
-    values = ", ".join(f"5'd{len(r)}" for r in reversed(rows))
-    return f"  localparam logic [{len(rows) - 1}:0][4:0] {name} = {{{values}}};"
-
-
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("output")
-    parser.add_argument("--rounds", type=int, default=3000)
+    parser.add_argument("--rounds", type=int, default=20000)
     args = parser.parse_args()
 
     sections = []
@@ -117,11 +112,12 @@ def main():
         end = [schedule_cycles(rows, reads, writes, n, i) for n, i, _ in targets]
         report.append(f"BG{bg} rows/iterations {[(n, i) for n, i, _ in targets]}: {start} -> {end}")
         write_position = []
-        for read, write in zip(reads, writes):
+        read_entry = []
+        for columns, read, write in zip(rows, reads, writes):
             write_position.append([write.index(c) for c in read])
-        sections.append(emit_degrees(f"{prefix}Degree", rows))
-        sections.append(emit_table(f"{prefix}ReadColumn", 7, reads,
-                                   "column of each read position"))
+            read_entry.append([columns.index(c) for c in read])
+        sections.append(emit_table(f"{prefix}ReadEntry", 5, read_entry,
+                                   "entry of each read position, counted in column order"))
         sections.append(emit_table(f"{prefix}WritePosition", 5, write_position,
                                    "write position of each read position"))
 

@@ -8,3 +8,4 @@ rtl/ldctl/sfec_ldctl_out.sv
 rtl/ldctl/sfec_ldctl_dispatch.sv
 rtl/ldctl/sfec_ldctl_engine.sv
 rtl/ldctl/sfec_ldctl.sv
+rtl/ldctl/sfec_ldctl_chk.sv

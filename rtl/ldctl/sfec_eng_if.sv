@@ -6,45 +6,45 @@ interface sfec_eng_if
     parameter int unsigned Lanes = NumLanes
 ) ();
   // BANK LOAD
-  logic                   load_valid;
-  logic                   load_bank;
-  logic [ColumnWidth-1:0] load_column;
-  logic [ GroupWidth-1:0] load_group;
-  llr_group_t             load_llr;
+  logic                         load_valid;
+  logic                         load_bank;
+  logic       [ColumnWidth-1:0] load_column;
+  logic       [ GroupWidth-1:0] load_group;
+  llr_group_t                   load_llr;
 
   // DECODE SET-UP
   // Held for the whole decode of a bank.
-  logic                   decode_bank;
-  logic [     ZWidth-1:0] z;
-  pack_e                  pack;
+  logic                         decode_bank;
+  logic       [     ZWidth-1:0] z;
+  pack_e                        pack;
 
   // CIRCULANT READ
-  logic                   rd_valid;
-  logic [ColumnWidth-1:0] rd_column;
-  logic [ ShiftWidth-1:0] rd_shift;
-  logic [  SlotWidth-1:0] rd_slot;
-  logic [DegreeWidth-1:0] rd_index;
-  logic [   RowWidth-1:0] rd_row;
-  logic                   rd_first;  // first circulant of the layer
-  logic                   rd_last;  // last circulant of the layer
-  logic                   rd_fresh;  // first iteration, old messages are zero
-  logic                   rd_readout;  // hard-decision read, no update
+  logic                         rd_valid;
+  logic       [ColumnWidth-1:0] rd_column;
+  logic       [ ShiftWidth-1:0] rd_shift;
+  logic       [  SlotWidth-1:0] rd_slot;
+  logic       [DegreeWidth-1:0] rd_index;
+  logic       [   RowWidth-1:0] rd_row;
+  logic                         rd_first;  // first circulant of the layer
+  logic                         rd_last;  // last circulant of the layer
+  logic                         rd_fresh;  // first iteration, old messages are zero
+  logic                         rd_readout;  // hard-decision read, no update
 
   // CIRCULANT WRITE-BACK
-  logic                   wr_valid;
-  logic [ColumnWidth-1:0] wr_column;
-  logic [ ShiftWidth-1:0] wr_shift;
-  logic [  SlotWidth-1:0] wr_slot;
-  logic [DegreeWidth-1:0] wr_index;
-  logic                   wr_first;
-  logic                   wr_last;
-  logic [MaxSegments-1:0] wr_segments;  // segments whose APP values this row updates
+  logic                         wr_valid;
+  logic       [ColumnWidth-1:0] wr_column;
+  logic       [ ShiftWidth-1:0] wr_shift;
+  logic       [  SlotWidth-1:0] wr_slot;
+  logic       [DegreeWidth-1:0] wr_index;
+  logic                         wr_first;
+  logic                         wr_last;
+  logic       [MaxSegments-1:0] wr_segments;  // segments whose APP values this row updates
 
   // RESULTS
-  logic                   hd_valid;
-  logic [      Lanes-1:0] hd;  // APP signs of the read-out column, lane order
-  logic                   et_valid;
-  logic [MaxSegments-1:0] et_ok;  // row parity even and no APP sign changed
+  logic                         hd_valid;
+  logic       [      Lanes-1:0] hd;  // APP signs of the read-out column, lane order
+  logic                         et_valid;
+  logic       [MaxSegments-1:0] et_ok;  // row parity even and no APP sign changed
 
   modport ctl(
       output load_valid,

@@ -7,12 +7,12 @@ module sfec_ldctl
 ) (
     input logic                  clk,
     input logic                  rst_n,
-    sfec_llr_if.sink             llr_in,
-    sfec_hd_if.source            hd0,
-    sfec_hd_if.source            hd1,
-    sfec_status_if.engines       status,
-    sfec_eng_if.ctl              eng0,
-    sfec_eng_if.ctl              eng1
+          sfec_llr_if.sink       llr_in,
+          sfec_hd_if.source      hd0,
+          sfec_hd_if.source      hd1,
+          sfec_status_if.engines status,
+          sfec_eng_if.ctl        eng0,
+          sfec_eng_if.ctl        eng1
 );
 
   // DISPATCH
@@ -23,12 +23,16 @@ module sfec_ldctl
   llr_group_t                   load_llr;
   logic       [ NumEngines-1:0] block_valid;
   logic       [ NumEngines-1:0] block_bank;
-  cb_cmd_t    [ NumEngines-1:0] block_cmd;
+  group_cmd_t [ NumEngines-1:0] block_cmd;
   logic       [ NumEngines-1:0] block_take;
   logic       [ NumEngines-1:0] release_valid;
   logic       [ NumEngines-1:0] release_bank;
 
-  sfec_ldctl_dispatch u_dispatch (
+  logic       [ NumEngines-1:0] engine_busy;
+
+  sfec_ldctl_dispatch #(
+      .Lanes(Lanes)
+  ) u_dispatch (
       .clk          (clk),
       .rst_n        (rst_n),
       .llr_valid    (llr_in.valid),
@@ -44,6 +48,7 @@ module sfec_ldctl
       .load_column  (load_column),
       .load_group   (load_group),
       .load_llr     (load_llr),
+      .engine_busy  (engine_busy),
       .block_valid  (block_valid),
       .block_bank   (block_bank),
       .block_cmd    (block_cmd),
@@ -53,7 +58,6 @@ module sfec_ldctl
   );
 
   // ENGINES
-  logic [NumEngines-1:0] engine_busy;
   logic [NumEngines-1:0] engine_done;
 
   sfec_ldctl_engine #(

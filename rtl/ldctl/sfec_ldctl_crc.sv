@@ -6,31 +6,32 @@ module sfec_ldctl_crc
 #(
     parameter int unsigned Lanes = NumLanes
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
+    input  logic                           clk,
+    input  logic                           rst_n,
     // BLOCK
-    input  logic                     setup,
-    input  logic     [   ZWidth-1:0] z,
-    input  crc_sel_e                 crc_sel,
-    input  logic     [   KWidth-1:0] k_prime,
+    input  logic                           setup,
+    input  logic     [         ZWidth-1:0] z,
+    input  crc_sel_e                       crc_sel,
+    input  logic     [         KWidth-1:0] k_prime,
+    input  pack_e                          pack,
     // READ-OUT
-    input  logic                     readout_start,
-    input  logic                     hd_valid,
-    input  logic     [    Lanes-1:0] hd,
+    input  logic     [   SegmentWidth-1:0] segment,
+    input  logic                           readout_start,
+    input  logic                           hd_valid,
+    input  logic     [          Lanes-1:0] hd,
     // OUTPUT BUFFER WRITE
-    output logic                     column_valid,
-    output logic     [ColumnWidth-1:0] column_index,
-    output logic     [    Lanes-1:0] column_bits,  // lane 0 first, bits past K' cleared
+    output logic                           column_valid,
+    output logic     [InfoColumnWidth-1:0] column_index,
+    output logic     [          Lanes-1:0] column_bits,    // lane 0 first, bits past K' cleared
     // VERDICT
-    output logic                     done,
-    output logic                     pass
+    output logic                           done,
+    output logic                           pass
 );
 
   // Column c adds its bits with lane 0 as the highest power, which multiplies the message
   // by x^(Lanes - Z). The generators are prime to x, so the remainder is zero exactly when
   // the plain CRC remainder is, and trailing zeros past K' do not change the verdict.
   localparam int unsigned NumPolys = 3;
-  localparam int unsigned ZBitWidth = ZWidth;
 
   typedef logic [CrcMaxWidth-1:0][Lanes-1:0] lane_masks_t;
 
@@ -62,14 +63,13 @@ module sfec_ldctl_crc
 
   function automatic lane_masks_t lane_masks(crc_state_t poly, int unsigned width);
     lane_masks_t masks;
-    crc_state_t  power;
-    masks = '0;
-    power = crc_state_t'(1);
+    crc_state_t  lane_power;
+    lane_power = crc_state_t'(1);
     for (int lane = Lanes - 1; lane >= 0; lane--) begin
       for (int unsigned bit_index = 0; bit_index < CrcMaxWidth; bit_index++) begin
-        masks[bit_index][lane] = power[bit_index];
+        masks[bit_index][lane] = lane_power[bit_index];
       end
-      power = times_x(power, poly, width);
+      lane_power = times_x(lane_power, poly, width);
     end
     return masks;
   endfunction
@@ -88,7 +88,7 @@ module sfec_ldctl_crc
 
   // MASKING
   logic [KWidth-1:0] remaining;
-  logic [ColumnWidth-1:0] next_column;
+  logic [InfoColumnWidth-1:0] next_column;
   logic [ZWidth-1:0] limit;
   logic last_column;
   logic [Lanes-1:0] masked;
@@ -96,9 +96,17 @@ module sfec_ldctl_crc
   assign last_column = (remaining <= KWidth'(z));
   assign limit = last_column ? ZWidth'(remaining) : z;
 
+  // The block's segment is moved to lane 0 before masking.
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      masked[lane] = hd[lane] && (ZWidth'(lane) < limit);
+      logic source;
+      case (pack)
+        PACK_ONE:  source = hd[lane];
+        PACK_TWO:  source = (lane < Lanes / 2) ? hd[lane+32'(segment[0])*(Lanes/2)] : 1'b0;
+        PACK_FOUR: source = (lane < Lanes / 4) ? hd[lane+32'(segment)*(Lanes/4)] : 1'b0;
+        default:   source = hd[lane];
+      endcase
+      masked[lane] = source && (ZWidth'(lane) < limit);
     end
   end
 
@@ -133,7 +141,7 @@ module sfec_ldctl_crc
 
   // POWER OF X BY Z
   // Square and multiply over the bits of Z, most significant first, one bit a cycle.
-  logic [$clog2(ZBitWidth+1)-1:0] power_step;
+  logic [$clog2(ZWidth+1)-1:0] power_step;
   logic power_busy;
   crc_state_t [NumPolys-1:0] power;
   crc_state_t [NumPolys-1:0] power_next;
@@ -141,8 +149,8 @@ module sfec_ldctl_crc
 
   always_comb begin
     for (int unsigned select = 0; select < NumPolys; select++) begin
-      power_next[select] = multiply(power[select], power[select], poly_of(select),
-                                    width_of(select));
+      power_next[select] =
+          multiply(power[select], power[select], poly_of(select), width_of(select));
       if (exponent[ZWidth-1]) begin
         power_next[select] = times_x(power_next[select], poly_of(select), width_of(select));
       end
@@ -166,7 +174,7 @@ module sfec_ldctl_crc
       power      <= power_next;
       exponent   <= exponent << 1;
       power_step <= power_step + 1'b1;
-      if (power_step == ($clog2(ZBitWidth + 1))'(ZBitWidth - 1)) begin
+      if (power_step == ($clog2(ZWidth + 1))'(ZWidth - 1)) begin
         power_busy <= 1'b0;
       end
     end
@@ -224,6 +232,7 @@ module sfec_ldctl_crc
         if (remainder_last) begin
           done <= 1'b1;
           case (crc_sel)
+            CRC_SEL_CB24B: pass <= (state_next[0] == '0);
             CRC_SEL_TB24A: pass <= (state_next[1] == '0);
             CRC_SEL_TB16: pass <= (state_next[2] == '0);
             default: pass <= (state_next[0] == '0);

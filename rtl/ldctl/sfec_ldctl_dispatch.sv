@@ -1,50 +1,52 @@
-// Dispatch of code blocks to the first free bank of the two engines.
+// Dispatch of code blocks to the banks of the two engines, packing small blocks into groups.
 module sfec_ldctl_dispatch
   import sfec_pkg::*;
   import sfec_ld_pkg::*;
-(
-    input  logic                                     clk,
-    input  logic                                     rst_n,
+#(
+    parameter int unsigned Lanes = NumLanes
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
     // LLR STREAM
-    input  logic                                     llr_valid,
-    output logic                                     llr_ready,
-    input  logic                                     llr_sop,
-    input  logic                                     llr_eop,
-    input  cb_cmd_t                                  llr_cmd,
-    input  logic       [ColumnWidth-1:0]             llr_column,
-    input  logic       [ GroupWidth-1:0]             llr_group,
-    input  llr_group_t                               llr_data,
+    input  logic                         llr_valid,
+    output logic                         llr_ready,
+    input  logic                         llr_sop,
+    input  logic                         llr_eop,
+    // The command also carries rate-recovery and HARQ fields.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cb_cmd_t                      llr_cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic       [ColumnWidth-1:0] llr_column,
+    input  logic       [ GroupWidth-1:0] llr_group,
+    input  llr_group_t                   llr_data,
     // BANK LOAD
-    output logic       [ NumEngines-1:0]             load_valid,
-    output logic                                     load_bank,
-    output logic       [ColumnWidth-1:0]             load_column,
-    output logic       [ GroupWidth-1:0]             load_group,
-    output llr_group_t                               load_llr,
+    output logic       [ NumEngines-1:0] load_valid,
+    output logic                         load_bank,
+    output logic       [ColumnWidth-1:0] load_column,
+    output logic       [ GroupWidth-1:0] load_group,
+    output llr_group_t                   load_llr,
     // BLOCK HANDOFF
-    output logic       [ NumEngines-1:0]             block_valid,
-    output logic       [ NumEngines-1:0]             block_bank,
-    output cb_cmd_t    [ NumEngines-1:0]             block_cmd,
-    input  logic       [ NumEngines-1:0]             block_take,
-    input  logic       [ NumEngines-1:0]             release_valid,
-    input  logic       [ NumEngines-1:0]             release_bank
+    input  logic       [ NumEngines-1:0] engine_busy,
+    output logic       [ NumEngines-1:0] block_valid,
+    output logic       [ NumEngines-1:0] block_bank,
+    output group_cmd_t [ NumEngines-1:0] block_cmd,
+    input  logic       [ NumEngines-1:0] block_take,
+    input  logic       [ NumEngines-1:0] release_valid,
+    input  logic       [ NumEngines-1:0] release_bank
 );
 
-  typedef enum logic [1:0] {
-    BANK_FREE,
-    BANK_LOADING,
-    BANK_FULL,
-    BANK_DECODING
-  } bank_state_e;
+  localparam int unsigned Groups = Lanes / GroupLanes;
 
-  bank_state_e [NumEngines-1:0][NumBanks-1:0] bank_state;
-  cb_cmd_t     [NumEngines-1:0][NumBanks-1:0] bank_cmd;
+  bank_state_e [NumEngines-1:0][NumBanks-1:0]      bank_state;
+  group_cmd_t  [NumEngines-1:0][NumBanks-1:0]      bank_cmd;
+  logic        [NumEngines-1:0][NumBanks-1:0][2:0] bank_count;
 
   // BANK CHOICE
-  // An engine with both banks free is preferred, so that a new block starts at once.
-  logic [NumEngines-1:0][NumBanks-1:0] bank_free;
-  logic any_free;
-  logic chosen_engine;
-  logic chosen_bank;
+  // An engine with both banks free is preferred, so that a new group starts at once.
+  logic        [NumEngines-1:0][NumBanks-1:0]      bank_free;
+  logic                                            any_free;
+  logic                                            chosen_engine;
+  logic                                            chosen_bank;
 
   always_comb begin
     for (int unsigned engine = 0; engine < NumEngines; engine++) begin
@@ -63,28 +65,83 @@ module sfec_ldctl_dispatch
     chosen_bank = !bank_free[chosen_engine][0];
   end
 
+  // OPEN GROUP
+  // The last group started stays open for compatible blocks until it is full, an
+  // incompatible block arrives, or its engine is idle with no compatible block waiting.
+  logic                 open_valid;
+  logic                 open_engine;
+  logic                 open_bank;
+  pack_e                open_pack;
+  logic  [RowWidth-1:0] open_rows;
+  logic  [         2:0] open_count;
+  logic                 compatible;
+  logic                 joins;
+  logic                 close;
+
+  assign open_pack = bank_cmd[open_engine][open_bank].pack;
+  assign open_rows = bank_cmd[open_engine][open_bank].rows;
+  assign open_count = bank_count[open_engine][open_bank];
+  assign compatible = open_valid &&
+      (llr_cmd.base_graph == bank_cmd[open_engine][open_bank].base_graph) &&
+      (llr_cmd.z == bank_cmd[open_engine][open_bank].z) &&
+      (llr_cmd.max_iter == bank_cmd[open_engine][open_bank].max_iter) &&
+      (open_count < capacity_of(
+      open_pack
+  ));
+
   // LOADING
   logic loading;
   logic target_engine;
   logic target_bank;
+  logic [SegmentWidth-1:0] target_segment;
+  logic [GroupWidth-1:0] target_base;
   logic accept;
+  logic starts;
   logic beat_engine;
   logic beat_bank;
+  logic [SegmentWidth-1:0] beat_segment;
+  logic [GroupWidth-1:0] beat_base;
+  pack_e new_pack;
 
-  assign llr_ready = loading || any_free;
+  assign starts = llr_valid && llr_sop && !loading;
+  assign joins = starts && compatible;
+  // Nothing is taken while the bank states are in reset.
+  assign llr_ready = rst_n && (loading || (llr_sop && (compatible || any_free)));
   assign accept = llr_valid && llr_ready;
-  assign beat_engine = loading ? target_engine : chosen_engine;
-  assign beat_bank = loading ? target_bank : chosen_bank;
+  assign new_pack = pack_of(llr_cmd.z, Lanes);
+
+  always_comb begin
+    if (loading) begin
+      beat_engine  = target_engine;
+      beat_bank    = target_bank;
+      beat_segment = target_segment;
+      beat_base    = target_base;
+    end else if (compatible) begin
+      beat_engine  = open_engine;
+      beat_bank    = open_bank;
+      beat_segment = SegmentWidth'(open_count);
+      beat_base    = GroupWidth'(open_count) * GroupWidth'(Groups >> open_pack);
+    end else begin
+      beat_engine  = chosen_engine;
+      beat_bank    = chosen_bank;
+      beat_segment = '0;
+      beat_base    = '0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      loading       <= 1'b0;
-      target_engine <= 1'b0;
-      target_bank   <= 1'b0;
+      loading        <= 1'b0;
+      target_engine  <= 1'b0;
+      target_bank    <= 1'b0;
+      target_segment <= '0;
+      target_base    <= '0;
     end else if (accept) begin
-      loading       <= !llr_eop;
-      target_engine <= beat_engine;
-      target_bank   <= beat_bank;
+      loading        <= !llr_eop;
+      target_engine  <= beat_engine;
+      target_bank    <= beat_bank;
+      target_segment <= beat_segment;
+      target_base    <= beat_base;
     end
   end
 
@@ -102,23 +159,75 @@ module sfec_ldctl_dispatch
   always_ff @(posedge clk) begin
     load_bank   <= beat_bank;
     load_column <= llr_column;
-    load_group  <= llr_group;
+    load_group  <= llr_group + beat_base;
     load_llr    <= llr_data;
   end
 
+  // GROUP RECORD
+  logic filled;
+  logic full;
+
+  assign filled = accept && llr_eop;
+  assign full = filled && ((bank_count[beat_engine][beat_bank] + 1'b1) == capacity_of(
+      bank_cmd[beat_engine][beat_bank].pack
+  ));
+  assign close = open_valid && !loading &&
+      ((starts && !compatible) || (!engine_busy[open_engine] && !joins));
+
   always_ff @(posedge clk) begin
     if (accept && llr_sop) begin
-      bank_cmd[beat_engine][beat_bank] <= llr_cmd;
+      if (!compatible) begin
+        bank_cmd[beat_engine][beat_bank].base_graph <= llr_cmd.base_graph;
+        bank_cmd[beat_engine][beat_bank].z          <= llr_cmd.z;
+        bank_cmd[beat_engine][beat_bank].z_set      <= llr_cmd.z_set;
+        bank_cmd[beat_engine][beat_bank].max_iter   <= llr_cmd.max_iter;
+        bank_cmd[beat_engine][beat_bank].pack       <= new_pack;
+        bank_cmd[beat_engine][beat_bank].present    <= MaxSegments'(1);
+        bank_cmd[beat_engine][beat_bank].rows       <= llr_cmd.rows;
+      end else begin
+        bank_cmd[beat_engine][beat_bank].present[beat_segment] <= 1'b1;
+        if (llr_cmd.rows > open_rows) begin
+          bank_cmd[beat_engine][beat_bank].rows <= llr_cmd.rows;
+        end
+      end
+      bank_cmd[beat_engine][beat_bank].segment[beat_segment].job        <= llr_cmd.job;
+      bank_cmd[beat_engine][beat_bank].segment[beat_segment].index      <= llr_cmd.index;
+      bank_cmd[beat_engine][beat_bank].segment[beat_segment].k_prime    <= llr_cmd.k_prime;
+      bank_cmd[beat_engine][beat_bank].segment[beat_segment].crc_sel    <= llr_cmd.crc_sel;
+      bank_cmd[beat_engine][beat_bank].segment[beat_segment].rows       <= llr_cmd.rows;
+      bank_cmd[beat_engine][beat_bank].segment[beat_segment].early_term <= llr_cmd.early_term;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_valid  <= 1'b0;
+      open_engine <= 1'b0;
+      open_bank   <= 1'b0;
+    end else if (filled) begin
+      open_valid  <= !full;
+      open_engine <= beat_engine;
+      open_bank   <= beat_bank;
+    end else if (close || (accept && llr_sop)) begin
+      open_valid <= 1'b0;
     end
   end
 
   // DECODE ORDER
-  // Each engine decodes its banks in the order they finished loading.
+  // Each engine decodes its banks in the order their groups closed.
   logic [NumEngines-1:0][NumBanks-1:0] order;
   logic [NumEngines-1:0][1:0] order_count;
-  logic filled;
 
-  assign filled = accept && llr_eop;
+  logic [NumEngines-1:0] order_push;
+  logic [NumEngines-1:0] order_bank;
+
+  always_comb begin
+    for (int unsigned engine = 0; engine < NumEngines; engine++) begin
+      order_push[engine] = (full && (beat_engine == 1'(engine))) ||
+          (close && (open_engine == 1'(engine)));
+      order_bank[engine] = (full && (beat_engine == 1'(engine))) ? beat_bank : open_bank;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -126,21 +235,19 @@ module sfec_ldctl_dispatch
       order_count <= '0;
     end else begin
       for (int unsigned engine = 0; engine < NumEngines; engine++) begin
-        logic push;
-        logic pop;
-        push = filled && (beat_engine == 1'(engine));
-        pop  = block_take[engine];
-        if (pop) begin
+        if (block_take[engine]) begin
           order[engine][0] <= order[engine][1];
         end
-        if (push) begin
-          if (order_count[engine] == 2'd0 || (order_count[engine] == 2'd1 && pop)) begin
-            order[engine][0] <= beat_bank;
+        if (order_push[engine]) begin
+          if ((order_count[engine] == 2'd0) ||
+              ((order_count[engine] == 2'd1) && block_take[engine])) begin
+            order[engine][0] <= order_bank[engine];
           end else begin
-            order[engine][1] <= beat_bank;
+            order[engine][1] <= order_bank[engine];
           end
         end
-        order_count[engine] <= order_count[engine] + 2'(push) - 2'(pop);
+        order_count[engine] <= order_count[engine] + 2'(order_push[engine]) -
+            2'(block_take[engine]);
       end
     end
   end
@@ -156,7 +263,12 @@ module sfec_ldctl_dispatch
   // BANK OWNERSHIP
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      bank_state <= '{default: BANK_FREE};
+      for (int unsigned engine = 0; engine < NumEngines; engine++) begin
+        for (int unsigned bank = 0; bank < NumBanks; bank++) begin
+          bank_state[engine][bank] <= BANK_FREE;
+          bank_count[engine][bank] <= '0;
+        end
+      end
     end else begin
       for (int unsigned engine = 0; engine < NumEngines; engine++) begin
         if (release_valid[engine]) begin
@@ -166,11 +278,18 @@ module sfec_ldctl_dispatch
           bank_state[engine][block_bank[engine]] <= BANK_DECODING;
         end
       end
-      if (accept && llr_sop) begin
+      if (accept && llr_sop && !compatible) begin
         bank_state[beat_engine][beat_bank] <= BANK_LOADING;
+        bank_count[beat_engine][beat_bank] <= '0;
       end
       if (filled) begin
+        bank_count[beat_engine][beat_bank] <= bank_count[beat_engine][beat_bank] + 1'b1;
+      end
+      if (full) begin
         bank_state[beat_engine][beat_bank] <= BANK_FULL;
+      end
+      if (close) begin
+        bank_state[open_engine][open_bank] <= BANK_FULL;
       end
     end
   end

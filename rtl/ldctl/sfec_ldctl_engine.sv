@@ -5,26 +5,26 @@ module sfec_ldctl_engine
 #(
     parameter int unsigned Lanes = NumLanes
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
+    input  logic                               clk,
+    input  logic                               rst_n,
     // BLOCK HANDOFF
-    input  logic                         block_valid,
-    input  logic                         block_bank,
-    input  cb_cmd_t                      block_cmd,
-    output logic                         block_take,
-    output logic                         release_valid,
-    output logic                         release_bank,
+    input  logic                               block_valid,
+    input  logic                               block_bank,
+    input  group_cmd_t                         block_cmd,
+    output logic                               block_take,
+    output logic                               release_valid,
+    output logic                               release_bank,
     // BANK LOAD
-    input  logic                         load_valid,
-    input  logic                         load_bank,
-    input  logic       [ColumnWidth-1:0] load_column,
-    input  logic       [ GroupWidth-1:0] load_group,
-    input  llr_group_t                   load_llr,
+    input  logic                               load_valid,
+    input  logic                               load_bank,
+    input  logic             [ColumnWidth-1:0] load_column,
+    input  logic             [ GroupWidth-1:0] load_group,
+    input  llr_group_t                         load_llr,
     // ENGINE AND OUTPUT
-    sfec_eng_if.ctl                      eng,
-    sfec_hd_if.source                    hd,
-    output logic                         busy,
-    output logic                         done
+           sfec_eng_if.ctl                     eng,
+           sfec_hd_if.source                   hd,
+    output logic                               busy,
+    output logic                               done
 );
 
   assign eng.load_valid  = load_valid;
@@ -34,19 +34,20 @@ module sfec_ldctl_engine
   assign eng.load_llr    = load_llr;
 
   // SCHEDULE
-  logic                    crc_setup;
-  crc_sel_e                crc_sel;
-  logic [      KWidth-1:0] k_prime;
-  logic                    readout_start;
-  logic                    crc_done;
-  logic                    crc_pass;
-  logic                    out_free;
-  logic                    commit;
-  logic                    discard;
-  job_tag_t                result_job;
-  logic [CbIndexWidth-1:0] result_index;
-  logic [   IterWidth-1:0] result_iterations;
-  logic                    result_converged;
+  logic                        crc_setup;
+  crc_sel_e                    crc_sel;
+  logic     [      KWidth-1:0] k_prime;
+  logic                        readout_start;
+  logic     [SegmentWidth-1:0] readout_segment;
+  logic                        crc_done;
+  logic                        crc_pass;
+  logic                        out_free;
+  logic                        commit;
+  logic                        discard;
+  job_tag_t                    result_job;
+  logic     [CbIndexWidth-1:0] result_index;
+  logic     [   IterWidth-1:0] result_iterations;
+  logic                        result_converged;
 
   sfec_ldctl_sched u_sched (
       .clk              (clk),
@@ -83,6 +84,7 @@ module sfec_ldctl_engine
       .crc_setup        (crc_setup),
       .crc_sel          (crc_sel),
       .k_prime          (k_prime),
+      .readout_segment  (readout_segment),
       .readout_start    (readout_start),
       .crc_done         (crc_done),
       .crc_pass         (crc_pass),
@@ -97,9 +99,9 @@ module sfec_ldctl_engine
   );
 
   // CRC CHECK
-  logic                   column_valid;
-  logic [ColumnWidth-1:0] column_index;
-  logic [      Lanes-1:0] column_bits;
+  logic                       column_valid;
+  logic [InfoColumnWidth-1:0] column_index;
+  logic [          Lanes-1:0] column_bits;
 
   sfec_ldctl_crc #(
       .Lanes(Lanes)
@@ -110,6 +112,8 @@ module sfec_ldctl_engine
       .z            (eng.z),
       .crc_sel      (crc_sel),
       .k_prime      (k_prime),
+      .pack         (eng.pack),
+      .segment      (readout_segment),
       .readout_start(readout_start),
       .hd_valid     (eng.hd_valid),
       .hd           (eng.hd),

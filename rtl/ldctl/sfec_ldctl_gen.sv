@@ -3,64 +3,59 @@ module sfec_ldctl_gen
   import sfec_pkg::*;
   import sfec_ld_pkg::*;
 (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    // BLOCK
-    input  logic                      start,
-    input  logic                      flush,
-    input  logic                      base_graph,
+    input  logic                       clk,
+    input  logic                       rst_n,
+    // GROUP
+    input  logic                       start,
+    input  logic                       flush,
+    input  logic                       base_graph,
     input  logic       [ZSetWidth-1:0] z_set,
     input  logic       [   ZWidth-1:0] z,
     input  logic       [ RowWidth-1:0] rows,
     input  logic       [IterWidth-1:0] max_iter,
     // SCHEDULE
-    output logic                      out_valid,
-    input  logic                      out_ready,
-    output circulant_t                out_data
+    output logic                       out_valid,
+    input  logic                       out_ready,
+    output circulant_t                 out_data
 );
 
   localparam int unsigned QueueDepth = 8;
   localparam int unsigned QueueWidth = $clog2(QueueDepth);
   localparam int unsigned ReduceStages = 3;
+  localparam int unsigned Stages = ReduceStages + 2;
   localparam int unsigned QuotientBits = 8;  // shifts are below 384 and Z at least 2
+  localparam int unsigned StepsPerStage = 3;
   localparam int unsigned WideWidth = ShiftWidth + QuotientBits;
-
-  // SHIFT TABLE ACCESS
-  function automatic logic [ShiftWidth-1:0] shift_value(logic graph, logic [ZSetWidth-1:0] set,
-                                                        logic [RowWidth-1:0] row,
-                                                        logic [ColumnWidth-1:0] column);
-    if (graph) begin
-      return sfec_tables_pkg::Bg2Shift[set][row][column];
-    end
-    return sfec_tables_pkg::Bg1Shift[set][row][column];
-  endfunction
+  localparam int unsigned EntryWidth = sfec_tables_pkg::EntryIndexWidth;
+  localparam int unsigned Bg2EntryWidth = $clog2(sfec_tables_pkg::Bg2Entries);
 
   // ROW WALK
   logic                   active;
-  logic [IterWidth-1:0]   iteration;
-  logic [RowWidth-1:0]    row;
+  logic [  IterWidth-1:0] iteration;
+  logic [   RowWidth-1:0] row;
   logic [DegreeWidth-1:0] position;
-  logic [SlotWidth-1:0]   slot;
+  logic [  SlotWidth-1:0] slot;
   logic [DegreeWidth-1:0] degree;
   logic                   row_end;
   logic                   iteration_end;
   logic                   produce;
-  logic [QueueWidth:0]    queue_count;
-  logic [ReduceStages:0]  stage_valid;
-  logic [QueueWidth:0]    in_flight;
+  logic [   QueueWidth:0] queue_count;
+  logic [     Stages-1:0] stage_valid;
+  logic [ QueueWidth+1:0] in_flight;
 
-  assign degree = base_graph ? sfec_order_pkg::Bg2Degree[row] : sfec_order_pkg::Bg1Degree[row];
+  assign degree = base_graph ? sfec_tables_pkg::Bg2RowDegree[row] :
+      sfec_tables_pkg::Bg1RowDegree[row];
   assign row_end = (position == degree - 1'b1);
   assign iteration_end = row_end && (row == rows - 1'b1);
 
   always_comb begin
-    in_flight = queue_count;
-    for (int unsigned stage = 0; stage <= ReduceStages; stage++) begin
-      in_flight = in_flight + (QueueWidth + 1)'(stage_valid[stage]);
+    in_flight = (QueueWidth + 2)'(queue_count);
+    for (int unsigned stage = 0; stage < Stages; stage++) begin
+      in_flight = in_flight + (QueueWidth + 2)'(stage_valid[stage]);
     end
   end
 
-  assign produce = active && !flush && (in_flight < (QueueWidth + 1)'(QueueDepth));
+  assign produce = active && !flush && (in_flight < (QueueWidth + 2)'(QueueDepth));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -94,17 +89,19 @@ module sfec_ldctl_gen
 
   // ORDER LOOKUP
   circulant_t lookup;
+  logic [EntryWidth-1:0] entry_index;
 
   always_comb begin
     lookup = '0;
     if (base_graph) begin
-      lookup.column = sfec_order_pkg::Bg2ReadColumn[row][position];
+      entry_index = sfec_tables_pkg::Bg2RowStart[row] +
+          EntryWidth'(sfec_order_pkg::Bg2ReadEntry[row][position]);
       lookup.write_position = sfec_order_pkg::Bg2WritePosition[row][position];
     end else begin
-      lookup.column = sfec_order_pkg::Bg1ReadColumn[row][position];
+      entry_index = sfec_tables_pkg::Bg1RowStart[row] +
+          EntryWidth'(sfec_order_pkg::Bg1ReadEntry[row][position]);
       lookup.write_position = sfec_order_pkg::Bg1WritePosition[row][position];
     end
-    lookup.shift = shift_value(base_graph, z_set, row, lookup.column);
     lookup.index = position;
     lookup.degree = degree;
     lookup.row = row;
@@ -115,22 +112,35 @@ module sfec_ldctl_gen
     lookup.iteration_last = iteration_end;
   end
 
-  // MODULO Z
+  // SHIFT LOOKUP AND MODULO Z
   // Restoring reduction by Z times 128 down to Z, three steps per stage.
-  circulant_t [ReduceStages:0] stage_data;
-  circulant_t [ReduceStages:0] reduced;
+  circulant_t [Stages-1:0] stage_data;
+  logic [EntryWidth-1:0] stage_entry;
+  circulant_t fetched;
+  circulant_t [ReduceStages-1:0] reduced;
+  sfec_tables_pkg::bg_entry_t entry;
 
   always_comb begin
-    for (int unsigned stage = 0; stage <= ReduceStages; stage++) begin
-      reduced[stage] = stage_data[stage];
-    end
-    for (int unsigned step = 0; step < QuotientBits; step++) begin
-      int unsigned stage;
-      logic [WideWidth-1:0] multiple;
-      stage = step / 3;
-      multiple = WideWidth'(z) << (QuotientBits - 1 - step);
-      if (WideWidth'(reduced[stage].shift) >= multiple) begin
-        reduced[stage].shift = ShiftWidth'(WideWidth'(reduced[stage].shift) - multiple);
+    entry = base_graph ? sfec_tables_pkg::Bg2Entry[Bg2EntryWidth'(stage_entry)] :
+        sfec_tables_pkg::Bg1Entry[stage_entry];
+    fetched = stage_data[0];
+    fetched.column = entry.column;
+    fetched.shift = entry.shift[z_set];
+  end
+
+  always_comb begin
+    for (int unsigned stage = 0; stage < ReduceStages; stage++) begin
+      reduced[stage] = stage_data[stage+1];
+      for (int unsigned step = 0; step < StepsPerStage; step++) begin
+        int unsigned power;
+        logic [WideWidth-1:0] multiple;
+        power = QuotientBits - 1 - (stage * StepsPerStage + step);
+        if (stage * StepsPerStage + step < QuotientBits) begin
+          multiple = WideWidth'(z) << power;
+          if (WideWidth'(reduced[stage].shift) >= multiple) begin
+            reduced[stage].shift = ShiftWidth'(WideWidth'(reduced[stage].shift) - multiple);
+          end
+        end
       end
     end
   end
@@ -141,14 +151,16 @@ module sfec_ldctl_gen
     end else if (flush) begin
       stage_valid <= '0;
     end else begin
-      stage_valid <= {stage_valid[ReduceStages-1:0], produce};
+      stage_valid <= {stage_valid[Stages-2:0], produce};
     end
   end
 
   always_ff @(posedge clk) begin
     stage_data[0] <= lookup;
-    for (int unsigned stage = 1; stage <= ReduceStages; stage++) begin
-      stage_data[stage] <= reduced[stage-1];
+    stage_entry   <= entry_index;
+    stage_data[1] <= fetched;
+    for (int unsigned stage = 0; stage < ReduceStages; stage++) begin
+      stage_data[stage+2] <= reduced[stage];
     end
   end
 
@@ -159,7 +171,7 @@ module sfec_ldctl_gen
   logic push;
   logic pop;
 
-  assign push = stage_valid[ReduceStages];
+  assign push = stage_valid[Stages-1];
   assign pop = out_valid && out_ready;
   assign out_valid = (queue_count != '0);
   assign out_data = queue[head];
@@ -186,7 +198,7 @@ module sfec_ldctl_gen
 
   always_ff @(posedge clk) begin
     if (push) begin
-      queue[tail] <= stage_data[ReduceStages];
+      queue[tail] <= stage_data[Stages-1];
     end
   end
 

@@ -5,39 +5,38 @@ module sfec_ldctl_out
 #(
     parameter int unsigned Lanes = NumLanes
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
+    input  logic                           clk,
+    input  logic                           rst_n,
     // COLUMN WRITE
-    input  logic                          column_valid,
-    input  logic     [   ColumnWidth-1:0] column_index,
-    input  logic     [         Lanes-1:0] column_bits,
+    input  logic                           column_valid,
+    input  logic     [InfoColumnWidth-1:0] column_index,
+    input  logic     [          Lanes-1:0] column_bits,
     // OWNERSHIP
-    output logic                          free,
-    input  logic                          claim,
-    input  logic                          commit,
-    input  logic                          discard,
-    input  logic     [        ZWidth-1:0] z,
-    input  logic     [        KWidth-1:0] k_prime,
-    input  job_tag_t                      job,
-    input  logic     [  CbIndexWidth-1:0] index,
-    input  logic     [     IterWidth-1:0] iterations,
-    input  logic                          converged,
+    output logic                           free,
+    input  logic                           claim,
+    input  logic                           commit,
+    input  logic                           discard,
+    input  logic     [         ZWidth-1:0] z,
+    input  logic     [         KWidth-1:0] k_prime,
+    input  job_tag_t                       job,
+    input  logic     [   CbIndexWidth-1:0] index,
+    input  logic     [      IterWidth-1:0] iterations,
+    input  logic                           converged,
     // HARD-DECISION STREAM
-    output logic                          hd_valid,
-    input  logic                          hd_ready,
-    output logic                          hd_sop,
-    output logic                          hd_eop,
-    output logic     [              63:0] hd_data,
-    output job_tag_t                      hd_job,
-    output logic     [  CbIndexWidth-1:0] hd_index,
-    output logic     [     IterWidth-1:0] hd_iterations,
-    output logic                          hd_converged
+    output logic                           hd_valid,
+    input  logic                           hd_ready,
+    output logic                           hd_sop,
+    output logic                           hd_eop,
+    output logic     [               63:0] hd_data,
+    output job_tag_t                       hd_job,
+    output logic     [   CbIndexWidth-1:0] hd_index,
+    output logic     [      IterWidth-1:0] hd_iterations,
+    output logic                           hd_converged
 );
 
   localparam int unsigned BeatBits = 64;
   localparam int unsigned AccBits = Lanes + BeatBits;
-  localparam int unsigned CountWidth = $clog2(AccBits + 1);
-  localparam int unsigned BufferAddrWidth = $clog2(Bg1InfoColumns);
+  localparam int unsigned CountWidth = ZWidth + 1;  // holds AccBits for every lane count
 
   typedef enum logic [1:0] {
     OUT_FREE,
@@ -51,7 +50,7 @@ module sfec_ldctl_out
 
   // BUFFER
   logic                       fetch;
-  logic [BufferAddrWidth-1:0] fetch_column;
+  logic [InfoColumnWidth-1:0] fetch_column;
   logic [          Lanes-1:0] fetch_data;
 
   sfec_ram_1r1w #(
@@ -60,7 +59,7 @@ module sfec_ldctl_out
   ) u_buffer (
       .clk  (clk),
       .we   (column_valid),
-      .waddr(BufferAddrWidth'(column_index)),
+      .waddr(column_index),
       .wdata(column_bits),
       .re   (fetch),
       .raddr(fetch_column),
@@ -68,18 +67,19 @@ module sfec_ldctl_out
   );
 
   // FETCH
-  logic [        KWidth-1:0] fetch_left;
-  logic                      in_flight;
-  logic [        ZWidth-1:0] in_flight_bits;
-  logic [        ZWidth-1:0] fetch_bits;
-  logic [    CountWidth-1:0] count;
-  logic                      stream_start;
-  logic [        ZWidth-1:0] stream_z;
+  logic [    KWidth-1:0] fetch_left;
+  logic                  in_flight;
+  logic [CountWidth-1:0] in_flight_bits;
+  logic [CountWidth-1:0] fetch_bits;
+  logic [CountWidth-1:0] count;
+  logic                  stream_start;
+  logic [    ZWidth-1:0] stream_z;
 
   assign stream_start = (state == OUT_HELD) && commit;
-  assign fetch_bits = (fetch_left < KWidth'(stream_z)) ? ZWidth'(fetch_left) : stream_z;
+  assign fetch_bits = (fetch_left < KWidth'(stream_z)) ? CountWidth'(fetch_left) :
+      CountWidth'(stream_z);
   assign fetch = (state == OUT_STREAM) && (fetch_left != '0) &&
-      ((count + (in_flight ? CountWidth'(in_flight_bits) : '0)) <= CountWidth'(BeatBits));
+      ((count + (in_flight ? in_flight_bits : '0)) <= CountWidth'(BeatBits));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -108,6 +108,7 @@ module sfec_ldctl_out
   logic [AccBits-1:0] incoming;
   logic [CountWidth-1:0] count_shifted;
   logic beat_available;
+  logic beat_valid;
   logic final_beat;
   logic emit;
   logic first_beat;
@@ -115,7 +116,7 @@ module sfec_ldctl_out
   assign final_beat = (fetch_left == '0) && !in_flight && (count <= CountWidth'(BeatBits));
   assign beat_available = (state == OUT_STREAM) &&
       ((count >= CountWidth'(BeatBits)) || (final_beat && (count != '0)));
-  assign emit = beat_available && (!hd_valid || hd_ready);
+  assign emit = beat_available && (!beat_valid || hd_ready);
 
   always_comb begin
     acc_shifted   = emit ? (acc << BeatBits) : acc;
@@ -136,7 +137,7 @@ module sfec_ldctl_out
       count <= '0;
     end else if (in_flight) begin
       acc   <= acc_shifted | incoming;
-      count <= count_shifted + CountWidth'(in_flight_bits);
+      count <= count_shifted + in_flight_bits;
     end else begin
       acc   <= acc_shifted;
       count <= count_shifted;
@@ -144,9 +145,11 @@ module sfec_ldctl_out
   end
 
   // BEAT REGISTER
+  assign hd_valid = rst_n && beat_valid;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      hd_valid   <= 1'b0;
+      beat_valid <= 1'b0;
       hd_sop     <= 1'b0;
       hd_eop     <= 1'b0;
       hd_data    <= '0;
@@ -156,13 +159,13 @@ module sfec_ldctl_out
         first_beat <= 1'b1;
       end
       if (emit) begin
-        hd_valid   <= 1'b1;
+        beat_valid <= 1'b1;
         hd_sop     <= first_beat;
         hd_eop     <= final_beat;
         hd_data    <= acc[AccBits-1-:BeatBits];
         first_beat <= 1'b0;
       end else if (hd_ready) begin
-        hd_valid <= 1'b0;
+        beat_valid <= 1'b0;
       end
     end
   end
@@ -194,7 +197,7 @@ module sfec_ldctl_out
           end
         end
         OUT_STREAM: begin
-          if (hd_valid && hd_ready && hd_eop) begin
+          if (beat_valid && hd_ready && hd_eop) begin
             state <= OUT_FREE;
           end
         end

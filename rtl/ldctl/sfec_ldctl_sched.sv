@@ -3,66 +3,69 @@ module sfec_ldctl_sched
   import sfec_pkg::*;
   import sfec_ld_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
+    input  logic                          clk,
+    input  logic                          rst_n,
     // BLOCK HANDOFF
-    input  logic                           block_valid,
-    input  logic                           block_bank,
-    input  cb_cmd_t                        block_cmd,
-    output logic                           block_take,
-    output logic                           release_valid,
-    output logic                           release_bank,
+    input  logic                          block_valid,
+    input  logic                          block_bank,
+    input  group_cmd_t                    block_cmd,
+    output logic                          block_take,
+    output logic                          release_valid,
+    output logic                          release_bank,
     // ENGINE SET-UP
-    output logic                           decode_bank,
-    output logic          [   ZWidth-1:0]  z,
-    output pack_e                          pack,
+    output logic                          decode_bank,
+    output logic       [      ZWidth-1:0] z,
+    output pack_e                         pack,
     // CIRCULANT READ
-    output logic                           rd_valid,
-    output logic          [ColumnWidth-1:0] rd_column,
-    output logic          [ ShiftWidth-1:0] rd_shift,
-    output logic          [  SlotWidth-1:0] rd_slot,
-    output logic          [DegreeWidth-1:0] rd_index,
-    output logic          [   RowWidth-1:0] rd_row,
-    output logic                           rd_first,
-    output logic                           rd_last,
-    output logic                           rd_fresh,
-    output logic                           rd_readout,
+    output logic                          rd_valid,
+    output logic       [ ColumnWidth-1:0] rd_column,
+    output logic       [  ShiftWidth-1:0] rd_shift,
+    output logic       [   SlotWidth-1:0] rd_slot,
+    output logic       [ DegreeWidth-1:0] rd_index,
+    output logic       [    RowWidth-1:0] rd_row,
+    output logic                          rd_first,
+    output logic                          rd_last,
+    output logic                          rd_fresh,
+    output logic                          rd_readout,
     // CIRCULANT WRITE-BACK
-    output logic                           wr_valid,
-    output logic          [ColumnWidth-1:0] wr_column,
-    output logic          [ ShiftWidth-1:0] wr_shift,
-    output logic          [  SlotWidth-1:0] wr_slot,
-    output logic          [DegreeWidth-1:0] wr_index,
-    output logic                           wr_first,
-    output logic                           wr_last,
-    output logic          [MaxSegments-1:0] wr_segments,
+    output logic                          wr_valid,
+    output logic       [ ColumnWidth-1:0] wr_column,
+    output logic       [  ShiftWidth-1:0] wr_shift,
+    output logic       [   SlotWidth-1:0] wr_slot,
+    output logic       [ DegreeWidth-1:0] wr_index,
+    output logic                          wr_first,
+    output logic                          wr_last,
+    output logic       [ MaxSegments-1:0] wr_segments,
     // LAYER CHECKS
-    input  logic                           et_valid,
-    input  logic          [MaxSegments-1:0] et_ok,
+    input  logic                          et_valid,
+    input  logic       [ MaxSegments-1:0] et_ok,
     // READ-OUT AND RESULT
-    output logic                           crc_setup,
-    output crc_sel_e                       crc_sel,
-    output logic          [   KWidth-1:0]  k_prime,
-    output logic                           readout_start,
-    input  logic                           crc_done,
-    input  logic                           crc_pass,
-    input  logic                           out_free,
-    output logic                           commit,
-    output logic                           discard,
-    output job_tag_t                       result_job,
-    output logic          [CbIndexWidth-1:0] result_index,
-    output logic          [  IterWidth-1:0] result_iterations,
-    output logic                           result_converged,
-    output logic                           busy
+    output logic                          crc_setup,
+    output crc_sel_e                      crc_sel,
+    output logic       [      KWidth-1:0] k_prime,
+    output logic       [SegmentWidth-1:0] readout_segment,
+    output logic                          readout_start,
+    input  logic                          crc_done,
+    input  logic                          crc_pass,
+    input  logic                          out_free,
+    output logic                          commit,
+    output logic                          discard,
+    output job_tag_t                      result_job,
+    output logic       [CbIndexWidth-1:0] result_index,
+    output logic       [   IterWidth-1:0] result_iterations,
+    output logic                          result_converged,
+    output logic                          busy
 );
 
   localparam int unsigned WriteToReadStages = 4;
   localparam int unsigned ReadToWriteStages = 4;
+  localparam logic [IterWidth-1:0] FirstIteration = 1;
 
   typedef enum logic [2:0] {
     SCHED_IDLE,
     SCHED_DECODE,
     SCHED_DRAIN,
+    SCHED_SELECT,
     SCHED_READOUT,
     SCHED_VERDICT
   } sched_state_e;
@@ -73,44 +76,38 @@ module sfec_ldctl_sched
     logic [DegreeWidth-1:0] index;
   } side_entry_t;
 
-  sched_state_e state;
+  sched_state_e                   state;
 
-  // BLOCK CONTEXT
-  logic                    base_graph;
-  logic [   ZSetWidth-1:0] z_set;
-  logic [    RowWidth-1:0] rows;
-  logic [   IterWidth-1:0] max_iter;
-  logic                    early_term;
+  // GROUP CONTEXT
+  logic                           base_graph;
+  logic         [  ZSetWidth-1:0] z_set;
+  logic         [   RowWidth-1:0] rows;
+  logic         [  IterWidth-1:0] max_iter;
+  segment_cmd_t [MaxSegments-1:0] segment;
+  logic         [MaxSegments-1:0] active;
 
   assign block_take = (state == SCHED_IDLE) && block_valid;
   assign busy = (state != SCHED_IDLE);
-  assign pack = PACK_ONE;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      decode_bank  <= 1'b0;
-      z            <= '0;
-      base_graph   <= 1'b0;
-      z_set        <= '0;
-      rows         <= '0;
-      max_iter     <= '0;
-      early_term   <= 1'b0;
-      crc_sel      <= CRC_SEL_CB24B;
-      k_prime      <= '0;
-      result_job   <= '0;
-      result_index <= '0;
+      decode_bank <= 1'b0;
+      z           <= '0;
+      pack        <= PACK_ONE;
+      base_graph  <= 1'b0;
+      z_set       <= '0;
+      rows        <= '0;
+      max_iter    <= '0;
+      segment     <= '0;
     end else if (block_take) begin
-      decode_bank  <= block_bank;
-      z            <= block_cmd.z;
-      base_graph   <= block_cmd.base_graph;
-      z_set        <= block_cmd.z_set;
-      rows         <= block_cmd.rows;
-      max_iter     <= block_cmd.max_iter;
-      early_term   <= block_cmd.early_term;
-      crc_sel      <= block_cmd.crc_sel;
-      k_prime      <= block_cmd.k_prime;
-      result_job   <= block_cmd.job;
-      result_index <= block_cmd.index;
+      decode_bank <= block_bank;
+      z           <= block_cmd.z;
+      pack        <= block_cmd.pack;
+      base_graph  <= block_cmd.base_graph;
+      z_set       <= block_cmd.z_set;
+      rows        <= block_cmd.rows;
+      max_iter    <= block_cmd.max_iter;
+      segment     <= block_cmd.segment;
     end
   end
 
@@ -144,7 +141,7 @@ module sfec_ldctl_sched
       .out_data  (head)
   );
 
-  // The generator starts the cycle after the take, once the context registers hold the block.
+  // The generator starts the cycle after the take, once the context registers hold the group.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       gen_start <= 1'b0;
@@ -158,14 +155,9 @@ module sfec_ldctl_sched
   logic [NumSlots-1:0] slot_busy;
   logic [NumSlots-1:0] slot_writable;
   logic [NumSlots-1:0][DegreeWidth-1:0] slot_degree;
+  logic [NumSlots-1:0][RowWidth-1:0] slot_row;
   side_entry_t [NumSlots-1:0][MaxDegree-1:0] side;
-
   logic issue;
-  logic write;
-  logic [ColumnWidth-1:0] cleared_column;
-  logic cleared_valid;
-  logic [SlotWidth-1:0] ready_slot;
-  logic ready_valid;
 
   assign issue = (state == SCHED_DECODE) && gen_valid && !pending[head.column] &&
       !(head.first && slot_busy[head.slot]);
@@ -176,10 +168,19 @@ module sfec_ldctl_sched
   logic [DegreeWidth-1:0] write_position;
   side_entry_t write_entry;
   logic write_last;
+  logic write;
+  logic [MaxSegments-1:0] write_segments;
 
   assign write_entry = side[write_slot][write_position];
   assign write_last = (write_position == slot_degree[write_slot] - 1'b1);
   assign write = slot_writable[write_slot];
+
+  // A row updates only the blocks that still run and that have the row.
+  always_comb begin
+    for (int unsigned index = 0; index < MaxSegments; index++) begin
+      write_segments[index] = active[index] && (slot_row[write_slot] < segment[index].rows);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -196,8 +197,9 @@ module sfec_ldctl_sched
     end
   end
 
-  // Each delay line holds one entry per cycle of the write pipeline of the core, so that a
-  // column is released only when a read issued next will see the written value.
+  // Each delay line covers the write pipeline of the core, so that a column is released
+  // only when a read issued next sees the written value, and a layer's writes start only
+  // when its finalized row is in the core.
   logic [WriteToReadStages-1:0] clear_valid_line;
   logic [WriteToReadStages-1:0][ColumnWidth-1:0] clear_column_line;
   logic [ReadToWriteStages-1:0] ready_valid_line;
@@ -214,14 +216,15 @@ module sfec_ldctl_sched
   end
 
   always_ff @(posedge clk) begin
-    clear_column_line <= {clear_column_line[WriteToReadStages-2:0], write_entry.column};
-    ready_slot_line   <= {ready_slot_line[ReadToWriteStages-2:0], head.slot};
+    clear_column_line[0] <= write_entry.column;
+    ready_slot_line[0]   <= head.slot;
+    for (int unsigned stage = 1; stage < WriteToReadStages; stage++) begin
+      clear_column_line[stage] <= clear_column_line[stage-1];
+    end
+    for (int unsigned stage = 1; stage < ReadToWriteStages; stage++) begin
+      ready_slot_line[stage] <= ready_slot_line[stage-1];
+    end
   end
-
-  assign cleared_valid  = clear_valid_line[WriteToReadStages-1];
-  assign cleared_column = clear_column_line[WriteToReadStages-1];
-  assign ready_valid    = ready_valid_line[ReadToWriteStages-1];
-  assign ready_slot     = ready_slot_line[ReadToWriteStages-1];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -229,14 +232,14 @@ module sfec_ldctl_sched
       slot_busy     <= '0;
       slot_writable <= '0;
     end else begin
-      if (cleared_valid) begin
-        pending[cleared_column] <= 1'b0;
+      if (clear_valid_line[WriteToReadStages-1]) begin
+        pending[clear_column_line[WriteToReadStages-1]] <= 1'b0;
       end
       if (issue) begin
         pending[head.column] <= 1'b1;
       end
-      if (ready_valid) begin
-        slot_writable[ready_slot] <= 1'b1;
+      if (ready_valid_line[ReadToWriteStages-1]) begin
+        slot_writable[ready_slot_line[ReadToWriteStages-1]] <= 1'b1;
       end
       if (write && write_last) begin
         slot_busy[write_slot]     <= 1'b0;
@@ -251,11 +254,11 @@ module sfec_ldctl_sched
   always_ff @(posedge clk) begin
     if (issue) begin
       side[head.slot][head.write_position].column <= head.column;
-      side[head.slot][head.write_position].shift <= (head.shift == '0) ? '0 :
-          ShiftWidth'(z) - head.shift;
-      side[head.slot][head.write_position].index <= head.index;
+      side[head.slot][head.write_position].shift  <= (head.shift == '0) ? '0 : z - head.shift;
+      side[head.slot][head.write_position].index  <= head.index;
       if (head.first) begin
         slot_degree[head.slot] <= head.degree;
+        slot_row[head.slot]    <= head.row;
       end
     end
   end
@@ -282,7 +285,7 @@ module sfec_ldctl_sched
     rd_row      <= head.row;
     rd_first    <= head.first;
     rd_last     <= head.last;
-    rd_fresh    <= (head.iteration == IterWidth'(1));
+    rd_fresh    <= (head.iteration == FirstIteration);
     rd_readout  <= readout_issue;
     wr_column   <= write_entry.column;
     wr_shift    <= write_entry.shift;
@@ -290,73 +293,111 @@ module sfec_ldctl_sched
     wr_index    <= write_entry.index;
     wr_first    <= (write_position == '0);
     wr_last     <= write_last;
-    wr_segments <= MaxSegments'(1);
+    wr_segments <= write_segments;
   end
 
   // LAYER CHECK TALLY
-  // Verdicts arrive in layer order; each iteration's verdict is kept with its number.
-  logic [RowWidth-1:0] et_count;
+  // Verdicts arrive in layer order, so their count within the iteration is the row. A block
+  // counts only its own rows.
+  logic [RowWidth-1:0] et_row;
   logic [IterWidth-1:0] et_iteration;
-  logic et_running;
+  logic [MaxSegments-1:0] et_running;
+  logic [MaxSegments-1:0] et_running_next;
   logic [IterWidth-1:0] verdict_iteration;
-  logic verdict_ok;
+  logic [MaxSegments-1:0] verdict_ok;
+
+  always_comb begin
+    for (int unsigned index = 0; index < MaxSegments; index++) begin
+      et_running_next[index] = et_running[index] &&
+          (et_ok[index] || (et_row >= segment[index].rows));
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      et_count          <= '0;
-      et_iteration      <= IterWidth'(1);
-      et_running        <= 1'b1;
+      et_row            <= '0;
+      et_iteration      <= FirstIteration;
+      et_running        <= '1;
       verdict_iteration <= '0;
-      verdict_ok        <= 1'b0;
+      verdict_ok        <= '0;
     end else if (block_take) begin
-      et_count          <= '0;
-      et_iteration      <= IterWidth'(1);
-      et_running        <= 1'b1;
+      et_row            <= '0;
+      et_iteration      <= FirstIteration;
+      et_running        <= '1;
       verdict_iteration <= '0;
-      verdict_ok        <= 1'b0;
+      verdict_ok        <= '0;
     end else if (et_valid) begin
-      if (et_count == rows - 1'b1) begin
-        et_count          <= '0;
+      if (et_row == rows - 1'b1) begin
+        et_row            <= '0;
         et_iteration      <= et_iteration + 1'b1;
-        et_running        <= 1'b1;
+        et_running        <= '1;
         verdict_iteration <= et_iteration;
-        verdict_ok        <= et_running && et_ok[0];
+        verdict_ok        <= et_running_next;
       end else begin
-        et_count   <= et_count + 1'b1;
-        et_running <= et_running && et_ok[0];
+        et_row     <= et_row + 1'b1;
+        et_running <= et_running_next;
       end
     end
   end
 
   // ITERATION END
-  // The output buffer is claimed before the read-out starts, so the read-out never waits on it.
-  // The engine pauses after the last read of an iteration unless a row of that iteration is
-  // already known to fail, so that a converged block is read out before the next iteration
-  // writes to it.
+  // After the last read of an iteration the engine pauses unless every running block with
+  // early termination already has a failing row in it, so that a converged block is read out
+  // before the next iteration writes to it. The output buffer is claimed before a read-out
+  // starts, so the read-out never waits on it.
   logic [IterWidth-1:0] drain_iteration;
+  logic [MaxSegments-1:0] may_stop;
+  logic [MaxSegments-1:0] early_term;
   logic pause;
   logic drained;
-  logic check_mode;
+  logic final_iteration;
+  logic [MaxSegments-1:0] candidates;
+  logic [MaxSegments-1:0] checked;
+  logic [MaxSegments-1:0] candidate_first;
+  logic [SegmentWidth-1:0] candidate_index;
   logic [ColumnWidth-1:0] readout_next;
   logic [KWidth-1:0] readout_left;
   logic readout_last;
-  logic readout_needed;
+  logic verdict_commit;
 
-  assign pause = issue && head.iteration_last &&
-      ((head.iteration == max_iter) ||
-       (early_term && !((et_iteration == head.iteration) && !et_running)));
-  assign drained = (pending == '0) && (slot_busy == '0) &&
-      (verdict_iteration == drain_iteration);
-  assign readout_needed = (early_term && verdict_ok) || (drain_iteration == max_iter);
+  always_comb begin
+    for (int unsigned index = 0; index < MaxSegments; index++) begin
+      early_term[index] = segment[index].early_term;
+      may_stop[index] = active[index] && early_term[index] &&
+          !((et_iteration == head.iteration) && !et_running[index]);
+    end
+  end
+
+  // Lowest pending candidate
+  always_comb begin
+    candidate_first = candidates & ~(candidates - 1'b1);
+    candidate_index = '0;
+    for (int unsigned index = 0; index < MaxSegments; index++) begin
+      if (candidate_first[index]) begin
+        candidate_index = SegmentWidth'(index);
+      end
+    end
+  end
+
+  assign pause = issue && head.iteration_last && ((head.iteration == max_iter) || (|may_stop));
+  assign drained = (pending == '0) && (slot_busy == '0) && (verdict_iteration == drain_iteration);
+  assign final_iteration = (drain_iteration == max_iter);
   assign readout_last = (readout_left <= KWidth'(z));
   assign readout_issue = (state == SCHED_READOUT);
   assign readout_column = readout_next;
+  assign verdict_commit = (checked[readout_segment] && crc_pass) || final_iteration;
+
+  assign crc_sel = segment[readout_segment].crc_sel;
+  assign k_prime = segment[readout_segment].k_prime;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state             <= SCHED_IDLE;
+      active            <= '0;
       drain_iteration   <= '0;
-      check_mode        <= 1'b0;
+      candidates        <= '0;
+      checked           <= '0;
+      readout_segment   <= '0;
       readout_next      <= '0;
       readout_left      <= '0;
       readout_start     <= 1'b0;
@@ -365,6 +406,8 @@ module sfec_ldctl_sched
       release_valid     <= 1'b0;
       release_bank      <= 1'b0;
       gen_flush         <= 1'b0;
+      result_job        <= '0;
+      result_index      <= '0;
       result_iterations <= '0;
       result_converged  <= 1'b0;
     end else begin
@@ -376,7 +419,8 @@ module sfec_ldctl_sched
       case (state)
         SCHED_IDLE: begin
           if (block_take) begin
-            state <= SCHED_DECODE;
+            state  <= SCHED_DECODE;
+            active <= block_cmd.present;
           end
         end
         SCHED_DECODE: begin
@@ -386,38 +430,57 @@ module sfec_ldctl_sched
           end
         end
         SCHED_DRAIN: begin
-          if (drained && !readout_needed) begin
-            state <= SCHED_DECODE;
-          end else if (drained && out_free) begin
+          if (drained) begin
+            checked <= active & early_term & verdict_ok;
+            if (final_iteration) begin
+              candidates <= active;
+              state      <= SCHED_SELECT;
+            end else if ((active & early_term & verdict_ok) != '0) begin
+              candidates <= active & early_term & verdict_ok;
+              state      <= SCHED_SELECT;
+            end else begin
+              state <= SCHED_DECODE;
+            end
+          end
+        end
+        SCHED_SELECT: begin
+          readout_segment <= candidate_index;
+          if (out_free) begin
             state        <= SCHED_READOUT;
-            check_mode   <= early_term && verdict_ok;
             readout_next <= '0;
-            readout_left <= k_prime;
+            readout_left <= segment[candidate_index].k_prime;
           end
         end
         SCHED_READOUT: begin
-          if (readout_issue) begin
-            readout_start <= (readout_next == '0);
-            readout_next  <= readout_next + 1'b1;
-            readout_left  <= readout_left - KWidth'(z);
-            if (readout_last) begin
-              state <= SCHED_VERDICT;
-            end
+          readout_start <= (readout_next == '0);
+          readout_next  <= readout_next + 1'b1;
+          readout_left  <= readout_left - KWidth'(z);
+          if (readout_last) begin
+            state <= SCHED_VERDICT;
           end
         end
         SCHED_VERDICT: begin
           if (crc_done) begin
-            if ((check_mode && crc_pass) || (drain_iteration == max_iter)) begin
-              state             <= SCHED_IDLE;
-              commit            <= 1'b1;
-              result_iterations <= drain_iteration;
-              result_converged  <= check_mode && crc_pass;
-              release_valid     <= 1'b1;
-              release_bank      <= decode_bank;
-              gen_flush         <= 1'b1;
+            candidates[readout_segment] <= 1'b0;
+            if (verdict_commit) begin
+              commit                  <= 1'b1;
+              active[readout_segment] <= 1'b0;
+              result_job              <= segment[readout_segment].job;
+              result_index            <= segment[readout_segment].index;
+              result_iterations       <= drain_iteration;
+              result_converged        <= checked[readout_segment] && crc_pass;
             end else begin
-              state   <= SCHED_DECODE;
               discard <= 1'b1;
+            end
+            if ((candidates & ~candidate_first) != '0) begin
+              state <= SCHED_SELECT;
+            end else if ((active & ~(verdict_commit ? candidate_first : '0)) == '0) begin
+              state         <= SCHED_IDLE;
+              release_valid <= 1'b1;
+              release_bank  <= decode_bank;
+              gen_flush     <= 1'b1;
+            end else begin
+              state <= SCHED_DECODE;
             end
           end
         end

@@ -1,0 +1,133 @@
+// Unit testbench top: controller and two engines with flat stream ports.
+module sfec_ldcore_tb
+  import sfec_pkg::*;
+#(
+    parameter int unsigned Lanes = NumLanes
+) (
+    input  logic                          clk,
+    input  logic                          rst_n,
+    // LLR STREAM
+    input  logic                          llr_valid,
+    output logic                          llr_ready,
+    input  logic                          llr_sop,
+    input  logic                          llr_eop,
+    input  logic       [ JobTagWidth-1:0] cmd_job,
+    input  logic       [CbIndexWidth-1:0] cmd_index,
+    input  logic                          cmd_base_graph,
+    input  logic       [      ZWidth-1:0] cmd_z,
+    input  logic       [   ZSetWidth-1:0] cmd_z_set,
+    input  logic       [      KWidth-1:0] cmd_k_prime,
+    input  logic       [    RowWidth-1:0] cmd_rows,
+    input  logic       [   IterWidth-1:0] cmd_max_iter,
+    input  logic                          cmd_early_term,
+    input  logic       [             1:0] cmd_crc_sel,
+    input  logic       [ ColumnWidth-1:0] llr_column,
+    input  logic       [  GroupWidth-1:0] llr_group,
+    input  llr_group_t                    llr_data,
+    // HARD DECISIONS
+    output logic       [  NumEngines-1:0] hd_valid,
+    input  logic       [  NumEngines-1:0] hd_ready,
+    output logic       [  NumEngines-1:0] hd_sop,
+    output logic       [  NumEngines-1:0] hd_eop,
+    output logic       [            63:0] hd0_data,
+    output logic       [            63:0] hd1_data,
+    output logic       [ JobTagWidth-1:0] hd0_job,
+    output logic       [ JobTagWidth-1:0] hd1_job,
+    output logic       [CbIndexWidth-1:0] hd0_index,
+    output logic       [CbIndexWidth-1:0] hd1_index,
+    output logic       [   IterWidth-1:0] hd0_iterations,
+    output logic       [   IterWidth-1:0] hd1_iterations,
+    output logic       [  NumEngines-1:0] hd_converged,
+    // STATUS
+    output logic       [  NumEngines-1:0] engine_busy,
+    output logic       [  NumEngines-1:0] engine_packed,
+    output logic       [  NumEngines-1:0] engine_read,
+    output logic       [  NumEngines-1:0] engine_write,
+    output logic                          blocks_done
+);
+
+  sfec_llr_if llr_stream ();
+  sfec_hd_if hd0 ();
+  sfec_hd_if hd1 ();
+  sfec_status_if status ();
+  sfec_eng_if #(.Lanes(Lanes)) eng0 ();
+  sfec_eng_if #(.Lanes(Lanes)) eng1 ();
+
+  // STIMULUS
+  always_comb begin
+    llr_stream.valid          = llr_valid;
+    llr_stream.sop            = llr_sop;
+    llr_stream.eop            = llr_eop;
+    llr_stream.cmd            = '0;
+    llr_stream.cmd.job        = cmd_job;
+    llr_stream.cmd.index      = cmd_index;
+    llr_stream.cmd.base_graph = cmd_base_graph;
+    llr_stream.cmd.z          = cmd_z;
+    llr_stream.cmd.z_set      = cmd_z_set;
+    llr_stream.cmd.k_prime    = cmd_k_prime;
+    llr_stream.cmd.k          = cmd_base_graph ? KWidth'(10 * cmd_z) : KWidth'(22 * cmd_z);
+    llr_stream.cmd.rows       = cmd_rows;
+    llr_stream.cmd.max_iter   = cmd_max_iter;
+    llr_stream.cmd.early_term = cmd_early_term;
+    llr_stream.cmd.crc_sel    = crc_sel_e'(cmd_crc_sel);
+    llr_stream.column         = llr_column;
+    llr_stream.group          = llr_group;
+    llr_stream.llr            = llr_data;
+  end
+
+  assign llr_ready = llr_stream.ready;
+
+  // DESIGN
+  sfec_ldctl #(
+      .Lanes(Lanes)
+  ) u_ldctl (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .llr_in(llr_stream),
+      .hd0   (hd0),
+      .hd1   (hd1),
+      .status(status),
+      .eng0  (eng0),
+      .eng1  (eng1)
+  );
+
+  sfec_ldcore #(
+      .Lanes(Lanes)
+  ) u_ldcore0 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .eng  (eng0)
+  );
+
+  sfec_ldcore #(
+      .Lanes(Lanes)
+  ) u_ldcore1 (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .eng  (eng1)
+  );
+
+  // OBSERVATION
+  assign hd0.ready = hd_ready[0];
+  assign hd1.ready = hd_ready[1];
+  assign hd_valid = {hd1.valid, hd0.valid};
+  assign hd_sop = {hd1.sop, hd0.sop};
+  assign hd_eop = {hd1.eop, hd0.eop};
+  assign hd0_data = hd0.data;
+  assign hd1_data = hd1.data;
+  assign hd0_job = hd0.job;
+  assign hd1_job = hd1.job;
+  assign hd0_index = hd0.index;
+  assign hd1_index = hd1.index;
+  assign hd0_iterations = hd0.iterations;
+  assign hd1_iterations = hd1.iterations;
+  assign hd_converged = {hd1.converged, hd0.converged};
+  assign engine_busy = status.engine_busy;
+  assign engine_read = {eng1.rd_valid && !eng1.rd_readout, eng0.rd_valid && !eng0.rd_readout};
+  assign engine_write = {eng1.wr_valid, eng0.wr_valid};
+  assign engine_packed = {eng1.pack != sfec_ld_pkg::PACK_ONE, eng0.pack != sfec_ld_pkg::PACK_ONE};
+  assign blocks_done = status.blocks_done;
+  assign status.poison_sticky = 1'b0;
+  assign status.poison_clear = 1'b0;
+
+endmodule

@@ -1,0 +1,40 @@
+LDCORE_DIR := dv/unit/ldcore
+LDCORE_BUILD := build/ldcore
+LDCORE_TABLES = rtl/pkg/sfec_tables_pkg.sv
+LDCORE_RTL = rtl/pkg/sfec_pkg.sv $(LDCORE_TABLES) \
+  $(shell $(PYTHON) dv/scripts/flist.py rtl/common/common.f) \
+  $(shell $(PYTHON) dv/scripts/flist.py rtl/common/common_sim.f) \
+  rtl/intf/sfec_llr_if.sv rtl/intf/sfec_hd_if.sv rtl/intf/sfec_status_if.sv \
+  $(shell $(PYTHON) dv/scripts/flist.py rtl/ldctl/ldctl.f) \
+  $(shell $(PYTHON) dv/scripts/flist.py rtl/ldcore/ldcore.f) \
+  $(LDCORE_DIR)/sfec_ldcore_tb.sv
+LDCORE_VLT = $(LDCORE_DIR)/ldcore.vlt
+LDCORE_VFLAGS = --cc --exe --build -j 4 --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
+  --top-module sfec_ldcore_tb --output-split 20000 --output-split-cfuncs 2000 --unroll-count 8 -CFLAGS "-O2 -std=c++17 -I$(SFEC_MODEL_INC)" -LDFLAGS "$(SFEC_MODEL_LIB)"
+LDCORE_RUN = +verilator+rand+reset+2 +verilator+seed+7
+
+TESTS += test-ldcore
+BUILDS += $(LDCORE_BUILD)/lanes128/Vsfec_ldcore_tb $(LDCORE_BUILD)/lanes384/Vsfec_ldcore_tb
+
+.PHONY: test-ldcore
+
+$(LDCORE_BUILD)/lanes%/Vsfec_ldcore_tb: $(LDCORE_RTL) $(LDCORE_DIR)/tb_ldcore.cpp $(SFEC_MODEL_LIB)
+	@mkdir -p $(dir $@)
+	$(VERILATOR) $(LDCORE_VFLAGS) -GLanes=$* -Mdir $(dir $@) -o Vsfec_ldcore_tb $(LDCORE_VLT) \
+	  $(LDCORE_RTL) $(LDCORE_DIR)/tb_ldcore.cpp > $(dir $@)/build.log 2>&1 || \
+	  { tail -30 $(dir $@)/build.log; exit 1; }
+
+$(LDCORE_BUILD)/%.cases: $(LDCORE_DIR)/%.spec $(LDCORE_DIR)/gen_cases.py
+	@mkdir -p $(dir $@)
+	$(PYTHON) $(LDCORE_DIR)/gen_cases.py $< $@
+
+test-ldcore: $(LDCORE_BUILD)/lanes128/Vsfec_ldcore_tb $(LDCORE_BUILD)/lanes384/Vsfec_ldcore_tb \
+    $(LDCORE_BUILD)/narrow.cases $(LDCORE_BUILD)/wide.cases $(LDCORE_BUILD)/throughput.cases
+	$(LDCORE_BUILD)/lanes128/Vsfec_ldcore_tb $(LDCORE_RUN) --cases=$(LDCORE_BUILD)/narrow.cases \
+	  --gap=0.2 --stall=0.3 --seed=3
+	$(LDCORE_BUILD)/lanes128/Vsfec_ldcore_tb $(LDCORE_RUN) --cases=$(LDCORE_BUILD)/narrow.cases \
+	  --gap=0.3 --stall=0.5 --seed=4 --reset-at=7001
+	$(LDCORE_BUILD)/lanes384/Vsfec_ldcore_tb $(LDCORE_RUN) --cases=$(LDCORE_BUILD)/wide.cases \
+	  --gap=0.1 --stall=0.2 --seed=5
+	$(LDCORE_BUILD)/lanes384/Vsfec_ldcore_tb $(LDCORE_RUN) --cases=$(LDCORE_BUILD)/throughput.cases \
+	  --measure --seed=9

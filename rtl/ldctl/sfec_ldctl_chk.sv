@@ -1,0 +1,148 @@
+// Handshake, bank ownership and iteration rules of the LDPC controller, bound into sfec_ldctl.
+module sfec_ldctl_chk
+  import sfec_pkg::*;
+  import sfec_ld_pkg::*;
+#(
+    localparam int unsigned HdPayloadWidth = 67 + JobTagWidth + CbIndexWidth + IterWidth
+) (
+    input logic                                              clk,
+    input logic                                              rst_n,
+    // LLR STREAM
+    input logic                                              llr_valid,
+    input logic                                              llr_ready,
+    input logic                                              llr_sop,
+    input logic                                              llr_eop,
+    input logic        [ColumnWidth-1:0]                     llr_column,
+    input logic        [ GroupWidth-1:0]                     llr_group,
+    // HARD DECISIONS
+    input logic        [ NumEngines-1:0]                     hd_valid,
+    input logic        [ NumEngines-1:0]                     hd_ready,
+    input logic        [ NumEngines-1:0][HdPayloadWidth-1:0] hd_payload,
+    input logic        [ NumEngines-1:0][     IterWidth-1:0] hd_iterations,
+    input logic        [ NumEngines-1:0]                     hd_eop,
+    // BANK OWNERSHIP
+    input bank_state_e [ NumEngines-1:0][      NumBanks-1:0] bank_state,
+    input logic        [ NumEngines-1:0]                     load_valid,
+    input logic                                              load_bank,
+    input logic        [ NumEngines-1:0]                     block_take,
+    input logic        [ NumEngines-1:0]                     block_bank,
+    input logic        [ NumEngines-1:0]                     engine_busy,
+    input logic        [ NumEngines-1:0]                     decode_bank,
+    input logic        [ NumEngines-1:0]                     release_valid,
+    input logic        [ NumEngines-1:0]                     release_bank,
+    // ITERATIONS
+    input logic        [ NumEngines-1:0]                     commit,
+    input logic        [ NumEngines-1:0][     IterWidth-1:0] result_iterations,
+    input logic        [ NumEngines-1:0][     IterWidth-1:0] max_iter,
+    // READ-OUT
+    input logic        [ NumEngines-1:0]                     readout_start,
+    input logic        [ NumEngines-1:0]                     power_busy
+);
+
+  // STREAM HANDSHAKES
+  sfec_chk_handshake #(
+      .Width(2 + ColumnWidth + GroupWidth)
+  ) u_llr_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (llr_valid),
+      .ready  (llr_ready),
+      .payload({llr_sop, llr_eop, llr_column, llr_group})
+  );
+
+  for (genvar engine = 0; engine < NumEngines; engine++) begin : g_engine
+    sfec_chk_handshake #(
+        .Width(HdPayloadWidth)
+    ) u_hd_chk (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .valid  (hd_valid[engine]),
+        .ready  (hd_ready[engine]),
+        .payload(hd_payload[engine])
+    );
+
+    // BANK OWNERSHIP
+    // A load beat reaches the bank a cycle after its transfer, when the last one may already
+    // see the bank full.
+    a_load_owned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        load_valid[engine] |-> (bank_state[engine][load_bank] == BANK_LOADING) ||
+        (bank_state[engine][load_bank] == BANK_FULL))
+    else $error("load beat into a bank the load path does not own");
+
+    a_take_full :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        block_take[engine] |-> bank_state[engine][block_bank[engine]] == BANK_FULL)
+    else $error("engine took a bank that is not full");
+
+    a_decode_owned :
+    assert property (@(posedge clk) disable iff (!rst_n) engine_busy[engine] && !$past(
+        block_take[engine]
+    ) |-> bank_state[engine][decode_bank[engine]] == BANK_DECODING)
+    else $error("engine decodes a bank it does not own");
+
+    a_release_owned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        release_valid[engine] |-> bank_state[engine][release_bank[engine]] == BANK_DECODING)
+    else $error("engine released a bank it does not own");
+
+    a_one_decoding :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !((bank_state[engine][0] == BANK_DECODING) && (bank_state[engine][1] == BANK_DECODING)))
+    else $error("both banks of an engine are decoding");
+
+    // ITERATIONS
+    a_iterations_in_limit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        commit[engine] |-> (result_iterations[engine] != '0) &&
+        (result_iterations[engine] <= max_iter[engine]) &&
+        (max_iter[engine] <= IterWidth'(MaxIterations)))
+    else $error("iteration count outside the block's limit");
+
+    // The CRC unit's power of x is ready long before the first read-out can start.
+    a_power_ready :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        readout_start[engine] |-> !power_busy[engine])
+    else $error("read-out started before the CRC set-up finished");
+
+    a_reported_iterations :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        hd_valid[engine] && hd_eop[engine] |-> (hd_iterations[engine] != '0) &&
+        (hd_iterations[engine] <= IterWidth'(MaxIterations)))
+    else $error("reported iteration count out of range");
+  end
+
+endmodule
+
+bind sfec_ldctl sfec_ldctl_chk u_ldctl_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .llr_valid(llr_in.valid),
+    .llr_ready(llr_in.ready),
+    .llr_sop(llr_in.sop),
+    .llr_eop(llr_in.eop),
+    .llr_column(llr_in.column),
+    .llr_group(llr_in.group),
+    .hd_valid({hd1.valid, hd0.valid}),
+    .hd_ready({hd1.ready, hd0.ready}),
+    .hd_payload({
+      {hd1.sop, hd1.eop, hd1.data, hd1.job, hd1.index, hd1.iterations, hd1.converged},
+      {hd0.sop, hd0.eop, hd0.data, hd0.job, hd0.index, hd0.iterations, hd0.converged}
+    }),
+    .hd_iterations({hd1.iterations, hd0.iterations}),
+    .hd_eop({hd1.eop, hd0.eop}),
+    .bank_state(u_dispatch.bank_state),
+    .load_valid(load_valid),
+    .load_bank(load_bank),
+    .block_take(block_take),
+    .block_bank(block_bank),
+    .engine_busy(engine_busy),
+    .decode_bank({eng1.decode_bank, eng0.decode_bank}),
+    .release_valid(release_valid),
+    .release_bank(release_bank),
+    .commit({u_engine1.commit, u_engine0.commit}),
+    .result_iterations({u_engine1.result_iterations, u_engine0.result_iterations}),
+    .max_iter({u_engine1.u_sched.max_iter, u_engine0.u_sched.max_iter}),
+    .readout_start({u_engine1.readout_start, u_engine0.readout_start}),
+    .power_busy({u_engine1.u_crc.power_busy, u_engine0.u_crc.power_busy})
+);
