@@ -74,8 +74,8 @@ Reset
 -----
 
 While ``rst_n`` is low no port accepts or starts a transfer: ``s_axil_awready``,
-``s_axil_wready`` and ``s_axil_arready`` are low, and every VALID of the memory port
-is low. Outstanding memory transactions are abandoned, so the memory system must be
+``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid`` and ``s_axil_rvalid`` are low,
+and every VALID of the memory port is low. Outstanding memory transactions are abandoned, so the memory system must be
 reset together with the block. Reset clears every register to the value given in
 the register map, so every ring is disabled with zero indices. An AXI4-Lite access
 presented in the first cycle after ``rst_n`` rises is served normally. RAM contents

@@ -7,7 +7,7 @@ module sfec_host_chk
 ) (
     input logic                                                      clk,
     input logic                                                      rst_n,
-    // register port
+    // REGISTER PORT
     input logic        [ RegAddrWidth-1:0]                           axil_awaddr,
     input logic                                                      axil_awvalid,
     input logic                                                      axil_awready,
@@ -24,7 +24,7 @@ module sfec_host_chk
     input logic        [              1:0]                           axil_rresp,
     input logic                                                      axil_rvalid,
     input logic                                                      axil_rready,
-    // descriptor fetch
+    // DESCRIPTOR FETCH
     input logic                                                      req_valid,
     input logic                                                      req_ready,
     input beat_addr_t                                                req_addr,
@@ -37,7 +37,7 @@ module sfec_host_chk
     input ring_t                                                     route_ring,
     input logic        [     NumRings-1:0][$clog2(QueueDepth+1)-1:0] credit,
     input logic        [     NumRings-1:0][$clog2(QueueDepth+1)-1:0] queue_count,
-    // descriptors and completions of the pipelines
+    // PIPELINE DESCRIPTORS AND COMPLETIONS
     input logic        [     NumRings-1:0]                           desc_valid,
     input logic        [     NumRings-1:0]                           desc_ready,
     input beat_t       [     NumRings-1:0]                           desc_data,
@@ -46,7 +46,7 @@ module sfec_host_chk
     input logic        [     NumRings-1:0]                           cpl_valid,
     input logic        [     NumRings-1:0]                           cpl_ready,
     input cpl_record_t [     NumRings-1:0]                           cpl_record,
-    // completion writes
+    // COMPLETION WRITES
     input logic                                                      aw_valid,
     input logic                                                      aw_ready,
     input beat_addr_t                                                aw_addr,
@@ -60,7 +60,7 @@ module sfec_host_chk
     input logic                                                      b_valid,
     input ring_t                                                     b_ring,
     input logic                                                      b_error,
-    // ring state
+    // RING STATE
     input logic        [     NumRings-1:0]                           ring_enable,
     input logic        [     NumRings-1:0]                           ring_halted,
     input logic        [     NumRings-1:0]                           ring_clear,
@@ -402,7 +402,8 @@ module sfec_host_chk
       cpl_aw_open_q <= '0;
       cpl_b_open_q  <= '0;
     end else begin
-      cpl_aw_open_q <= cpl_aw_open_q + count_t'(aw_valid && aw_ready) - count_t'(w_valid && w_ready);
+      cpl_aw_open_q <= cpl_aw_open_q + count_t'(aw_valid && aw_ready)
+          - count_t'(w_valid && w_ready);
       cpl_b_open_q <= cpl_b_open_q + count_t'(aw_valid && aw_ready) - count_t'(b_valid);
     end
   end

@@ -1,4 +1,4 @@
-// Completion writer: one-beat record writes, producer indices moved in ring order.
+// Completion writer that moves each ring's producer index in ring order.
 module sfec_host_cpl
   import sfec_pkg::*;
   import sfec_host_pkg::*;

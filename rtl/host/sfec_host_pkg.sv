@@ -11,6 +11,14 @@ package sfec_host_pkg;
   localparam int unsigned DescWords = 12;
   localparam int unsigned DescBits = 32 * DescWords;
 
+  // REGISTER FIELDS
+  localparam int unsigned CtrlEnableBit = 0;
+  localparam int unsigned CtrlWeightLsb = 8;
+  localparam int unsigned CmdResetIndexBit = 0;
+  localparam int unsigned CmdClearErrorBit = 1;
+  localparam int unsigned HarqCtrlClearBit = 0;
+  localparam int unsigned PerfCtrlClearBit = 0;
+
   typedef logic [RingWidth-1:0] ring_t;
   typedef logic [SizeLog2Width-1:0] size_log2_t;
   typedef logic [SlotWidth-1:0] slot_t;

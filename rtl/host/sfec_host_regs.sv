@@ -1,4 +1,4 @@
-// AXI4-Lite register file of the host: global registers, ring registers and interrupts.
+// AXI4-Lite register file of the host with the ring registers and interrupts.
 module sfec_host_regs
   import sfec_pkg::*;
   import sfec_host_pkg::*;
@@ -94,7 +94,7 @@ module sfec_host_regs
 
   assign axil.awready = rst_n && !aw_full_q;
   assign axil.wready  = rst_n && !w_full_q;
-  assign axil.bvalid  = b_full_q;
+  assign axil.bvalid  = rst_n && b_full_q;
   assign axil.bresp   = b_resp_q;
   assign write_fire   = aw_full_q && w_full_q && !b_full_q;
   assign write_decode = decode(aw_addr_q);
@@ -164,7 +164,7 @@ module sfec_host_regs
   logic [NumRings-1:0] ring_idle;
   logic [NumRings-1:0] ring_error_q;
 
-  // A halted ring never reaches CPL_PROD = DESC_CONS, so its busy flag follows the jobs still in flight
+  // A halted ring never reaches CPL_PROD = DESC_CONS, so busy follows its jobs in flight
   always_comb begin
     for (int unsigned ring = 0; ring < NumRings; ring++) begin
       if (ring_halted[ring]) begin
@@ -173,8 +173,8 @@ module sfec_host_regs
         ring_busy[ring] = (desc_cons[ring] != cpl_prod[ring]);
       end
       ring_idle[ring] = !ring_enable[ring] && !ring_busy[ring];
-      ring_clear[ring] = write_ring[ring] && (write_decode.ring_reg == RING_CMD) && w_data_q[0]
-          && ring_idle[ring];
+      ring_clear[ring] = write_ring[ring] && (write_decode.ring_reg == RING_CMD)
+          && w_data_q[CmdResetIndexBit] && ring_idle[ring];
     end
   end
 
@@ -220,8 +220,8 @@ module sfec_host_regs
               end
             end
             RING_CTRL: begin
-              ring_enable[ring] <= w_data_q[0];
-              ring_weight[ring] <= w_data_q[8+:RingWeightWidth];
+              ring_enable[ring] <= w_data_q[CtrlEnableBit];
+              ring_weight[ring] <= w_data_q[CtrlWeightLsb+:RingWeightWidth];
             end
             RING_DESC_PROD: begin
               desc_prod[ring] <= w_data_q[RingIndexWidth-1:0];
@@ -244,7 +244,8 @@ module sfec_host_regs
         // A failed completion write in the same cycle as CMD[1] leaves the error bit set
         if (cpl_write_error[ring]) begin
           ring_error_q[ring] <= 1'b1;
-        end else if (write_ring[ring] && (write_decode.ring_reg == RING_CMD) && w_data_q[1]) begin
+        end else if (write_ring[ring] && (write_decode.ring_reg == RING_CMD)
+            && w_data_q[CmdClearErrorBit]) begin
           ring_error_q[ring] <= 1'b0;
         end
       end
@@ -257,7 +258,8 @@ module sfec_host_regs
   logic                poison_clear_q;
   logic                perf_clear;
 
-  assign perf_clear = write_global && (write_decode.global_reg == REG_PERF_CTRL) && w_data_q[0];
+  assign perf_clear = write_global && (write_decode.global_reg == REG_PERF_CTRL)
+      && w_data_q[PerfCtrlClearBit];
   assign status.poison_clear = poison_clear_q;
 
   always_ff @(posedge clk) begin
@@ -268,7 +270,8 @@ module sfec_host_regs
       if (write_global && (write_decode.global_reg == REG_IRQ_ENABLE)) begin
         irq_enable_q <= w_data_q[NumRings-1:0];
       end
-      poison_clear_q <= write_global && (write_decode.global_reg == REG_HARQ_CTRL) && w_data_q[0];
+      poison_clear_q <= write_global && (write_decode.global_reg == REG_HARQ_CTRL)
+          && w_data_q[HarqCtrlClearBit];
     end
   end
 
@@ -322,7 +325,7 @@ module sfec_host_regs
   logic      [RegDataWidth-1:0] read_data;
 
   assign axil.arready = rst_n && !ar_full_q;
-  assign axil.rvalid = r_full_q;
+  assign axil.rvalid = rst_n && r_full_q;
   assign axil.rdata = r_data_q;
   assign axil.rresp = r_resp_q;
   assign read_fire = ar_full_q && !r_full_q;
@@ -387,8 +390,8 @@ module sfec_host_regs
         read_data[BaseHiWidth-1:0] = cpl_base[read_ring][BeatAddrWidth-1:BaseLoWidth];
         RING_SIZE_LOG2: read_data[SizeLog2Width-1:0] = ring_size_log2[read_ring];
         RING_CTRL: begin
-          read_data[0] = ring_enable[read_ring];
-          read_data[8+:RingWeightWidth] = ring_weight[read_ring];
+          read_data[CtrlEnableBit] = ring_enable[read_ring];
+          read_data[CtrlWeightLsb+:RingWeightWidth] = ring_weight[read_ring];
         end
         RING_STATUS: read_data[1:0] = {ring_busy[read_ring], ring_error_q[read_ring]};
         RING_DESC_PROD: read_data[RingIndexWidth-1:0] = desc_prod[read_ring];
