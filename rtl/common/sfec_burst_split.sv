@@ -17,7 +17,8 @@ module sfec_burst_split
     output logic                            out_last
 );
 
-  localparam int unsigned PageBeatsLog2 = 12 - BeatBytesLog2;
+  localparam int unsigned PageBytesLog2 = 12;
+  localparam int unsigned PageBeatsLog2 = PageBytesLog2 - BeatBytesLog2;
   localparam int unsigned BurstBeatsWidth = PageBeatsLog2 + 1;
   localparam logic [BurstBeatsWidth-1:0] PageBeats = BurstBeatsWidth'(1 << PageBeatsLog2);
   localparam logic [BurstBeatsWidth-1:0] BurstBeatsMax = BurstBeatsWidth'(MaxBurstBeats);

@@ -1,7 +1,7 @@
 // Parallel CRC steps for the TS 38.212 section 5.1 polynomials.
 package sfec_crc_pkg;
 
-  // Bit order: data[63] is the first bit of the sequence and state bit width-1 is the first CRC bit.
+  // data[63] is the first bit of the sequence, and state bit width-1 is the first CRC bit.
 
   // POLYNOMIALS
   // Generator coefficients below x^width, highest power at the left.
@@ -16,8 +16,9 @@ package sfec_crc_pkg;
   localparam crc_state_t Crc6Poly = 24'h000021;
 
   // GENERIC STEP
-  // Takes the first bits (1 to 64) of data. A constant bits gives one XOR tree; a signal
-  // bits gives a chain as deep as its largest value, so keep such uses off critical paths.
+  // Takes the first bits (1 to 64) of data. A constant bit count gives one XOR tree. A bit
+  // count from a signal gives a chain as deep as its largest value, so keep it off critical
+  // paths.
   function automatic crc_state_t crc_next(crc_state_t state, logic [63:0] data, int unsigned bits,
                                           crc_state_t poly, int unsigned width);
     crc_state_t next;

@@ -1,4 +1,4 @@
-// First-word fall-through FIFO whose storage is an sfec_ram_1r1w with a three-entry flop head.
+// First-word fall-through FIFO in an sfec_ram_1r1w with a three-entry flop head.
 module sfec_ram_fifo #(
     parameter int unsigned Width = 64,
     parameter int unsigned Depth = 64,
@@ -18,26 +18,30 @@ module sfec_ram_fifo #(
   localparam int unsigned PointerWidth = unsigned'((Depth > 1) ? $clog2(Depth) : 1);
   localparam logic [PointerWidth-1:0] LastEntry = PointerWidth'(Depth - 1);
   localparam logic [CountWidth-1:0] FullCount = CountWidth'(Depth);
+  localparam int unsigned HeadDepth = 3;
+  localparam int unsigned HeadCountWidth = $clog2(HeadDepth + 1);
 
-  logic [PointerWidth-1:0] write_pointer_q;
-  logic [PointerWidth-1:0] read_pointer_q;
-  logic [  CountWidth-1:0] stored_q;  // entries in the RAM not yet read out
-  logic                    read_pending_q;
-  logic                    push;
-  logic                    read_issue;
-  logic [       Width-1:0] ram_rdata;
-  // The read rule above leaves room in the head for every read result
+  logic [  PointerWidth-1:0] write_pointer_q;
+  logic [  PointerWidth-1:0] read_pointer_q;
+  logic [    CountWidth-1:0] stored_q;  // entries in the RAM not yet read out
+  logic                      read_pending_q;
+  logic                      push;
+  logic                      read_issue;
+  logic [         Width-1:0] ram_rdata;
+  // The read rule below leaves room in the head for every read result
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                    head_ready;
+  logic                      head_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [             1:0] head_count;
+  logic [HeadCountWidth-1:0] head_count;
 
   assign in_ready = (stored_q != FullCount);
   assign push = in_valid && in_ready;
 
   // A RAM read is issued only when its result has a place in the head. Three head entries
   // let reads stream at one a cycle without looking at out_ready.
-  assign read_issue = (stored_q != '0) && ({1'b0, head_count} + 3'(read_pending_q) < 3'd3);
+  assign read_issue = (stored_q != '0)
+      && ((HeadCountWidth + 1)'(head_count) + (HeadCountWidth + 1)'(read_pending_q)
+      < (HeadCountWidth + 1)'(HeadDepth));
 
   // STORAGE
   sfec_ram_1r1w #(
@@ -79,7 +83,7 @@ module sfec_ram_fifo #(
   // HEAD
   sfec_fifo #(
       .Width(Width),
-      .Depth(3)
+      .Depth(HeadDepth)
   ) u_head (
       .clk      (clk),
       .rst_n    (rst_n),

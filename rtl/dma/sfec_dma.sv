@@ -26,13 +26,17 @@ module sfec_dma
   // PARAMETER CHECKS
   function automatic int unsigned floor_total();
     int unsigned total = 0;
-    for (int unsigned c = 0; c < NumReadClients; c++) total += SlotFloor[c];
+    for (int unsigned c = 0; c < NumReadClients; c++) begin
+      total += SlotFloor[c];
+    end
     return total;
   endfunction
 
   function automatic bit caps_legal();
     for (int unsigned c = 0; c < NumReadClients; c++) begin
-      if (SlotCap[c] == 0 || SlotCap[c] > NumSlots || SlotCap[c] < SlotFloor[c]) return 1'b0;
+      if (SlotCap[c] == 0 || SlotCap[c] > NumSlots || SlotCap[c] < SlotFloor[c]) begin
+        return 1'b0;
+      end
     end
     return 1'b1;
   endfunction

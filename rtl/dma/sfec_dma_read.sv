@@ -1,4 +1,4 @@
-// DMA read engine: slot-quota arbitration, AR issue, slot buffer and in-order return.
+// DMA read engine with slot quotas, a shared slot buffer and in-order return per client.
 module sfec_dma_read
   import sfec_pkg::*;
 #(

@@ -1,4 +1,4 @@
-// DMA write engine: AW arbitration, W streaming in AW order and the write tracker.
+// DMA write engine that streams W in AW order and tracks every burst to its response.
 module sfec_dma_write
   import sfec_pkg::*;
 #(

@@ -1,4 +1,4 @@
-// Host interface: registers, descriptor fetch and completion writes of the four rings.
+// Host interface with the registers, descriptor fetch and completion writes of the four rings.
 module sfec_host
   import sfec_pkg::*;
   import sfec_host_pkg::*;

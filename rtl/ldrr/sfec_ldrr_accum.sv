@@ -26,7 +26,7 @@ module sfec_ldrr_accum
 
   typedef logic [WordLanes-1:0] lane_mask_t;
 
-  // S0: WORD SELECT
+  // S0 WORD SELECT
   logic                        s0_valid_q;
   logic                        s0_end_q;
   logic                        s0_half_q;
@@ -108,7 +108,7 @@ module sfec_ldrr_accum
   assign store_re[1] = s0_valid_q && (|s0_mask[1]);
   assign store_raddr = s0_addr;
 
-  // S1: ADD
+  // S1 ADD
   logic                                s1_valid_q;
   logic                                s1_end_q;
   logic                                s1_half_q;
@@ -146,14 +146,14 @@ module sfec_ldrr_accum
     end
   end
 
-  // S2: WRITE
+  // S2 WRITE
   logic                            s2_end_q;
   logic                            s2_half_q;
   logic   [1:0]                    s2_we_q;
   logic   [1:0][BankAddrWidth-1:0] s2_addr_q;
   lanes_t [1:0]                    s2_data_q;
 
-  // S3: LAST WRITE
+  // S3 LAST WRITE
   // A read issued in the same edge as a write to its word returns the old word.
   logic                            s3_half_q;
   logic   [1:0]                    s3_we_q;

@@ -40,7 +40,7 @@ module sfec_ldrr_readout
     lanes_t                 llr;
   } out_beat_t;
 
-  // Lane threshold: how many lanes of the group lie below a position
+  // Lanes of the group that lie below a position
   function automatic logic [LaneLimitWidth-1:0] lanes_below(base_t limit, base_t base);
     base_t difference;
     difference = limit - base;
@@ -133,7 +133,7 @@ module sfec_ldrr_readout
     end
   end
 
-  // R0: READ
+  // R0 READ
   logic                                     punctured;
   logic  [WordWidth-1:0]                    word;
   base_t                                    next_word_base;
@@ -164,7 +164,7 @@ module sfec_ldrr_readout
   assign store_half  = block_half_q;
   assign store_raddr = read_address;
 
-  // R1: SELECT
+  // R1 SELECT
   logic                      r1_sop_q;
   logic                      r1_eop_q;
   logic                      r1_half_q;

@@ -1,4 +1,4 @@
-// Per-block set-up: interleaver row length and the start position of every row.
+// Per-block set-up of the interleaver row length and the start position of every row.
 module sfec_ldrr_setup
   import sfec_pkg::*;
   import sfec_ldrr_pkg::*;

@@ -31,7 +31,7 @@ module sfec_ldrr_store
   localparam int unsigned WordBits = WordLanes * LlrWidth;
 
   // WRITTEN FLAGS
-  // One flag per word replaces a clearing pass: a word read before its first write in the
+  // One flag per word replaces a clearing pass, so a word read before its first write in the
   // current block counts as zero.
   logic [1:0][1:0][BankWords-1:0] written_q;
 

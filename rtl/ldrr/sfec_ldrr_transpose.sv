@@ -63,7 +63,7 @@ module sfec_ldrr_transpose
   assign buffer_done = run_last || (emit_run_q == emit_runs_last);
   assign emit_lanes = group_last ? LaneCountWidth'(group_left_q) : LaneCountWidth'(WordLanes);
 
-  // Lane j of run e reads symbol j, bit e of the group (byte j * Qm + e); at Qm = 1 a fill
+  // Lane j of run e reads symbol j, bit e of the group (byte j * Qm + e). At Qm = 1 a fill
   // holds two groups, one run each.
   always_comb begin
     for (int unsigned lane = 0; lane < WordLanes; lane++) begin

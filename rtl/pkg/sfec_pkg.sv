@@ -120,7 +120,7 @@ package sfec_pkg;
     CRC_SEL_TB16  = 2'd2
   } crc_sel_e;
 
-  // RING 0 DESCRIPTOR: LDPC DECODE
+  // LDPC DECODE DESCRIPTOR (RING 0)
   // Word w of the 64-byte descriptor is bits [32w+31:32w] of the beat.
   typedef struct packed {
     logic [127:0] reserved_w12;
@@ -157,7 +157,7 @@ package sfec_pkg;
     logic [15:0]  cookie;
   } ldpc_dec_desc_t;
 
-  // RING 1 DESCRIPTOR: LDPC ENCODE
+  // LDPC ENCODE DESCRIPTOR (RING 1)
   typedef struct packed {
     logic [191:0] reserved_w10;
     logic [23:0]  reserved_w9;
@@ -184,7 +184,7 @@ package sfec_pkg;
     logic [15:0]  cookie;
   } ldpc_enc_desc_t;
 
-  // RING 2 DESCRIPTOR: POLAR DECODE (UCI)
+  // POLAR DECODE DESCRIPTOR (RING 2, UCI)
   typedef struct packed {
     logic [287:0] reserved_w7;
     logic [23:0]  reserved_w6;
@@ -201,7 +201,7 @@ package sfec_pkg;
     logic [15:0]  cookie;
   } polar_dec_desc_t;
 
-  // RING 3 DESCRIPTOR: POLAR ENCODE (DCI, PBCH)
+  // POLAR ENCODE DESCRIPTOR (RING 3, DCI AND PBCH)
   // The payload occupies bytes 12 to 31, MSB first from byte 12.
   typedef struct packed {
     logic [191:0] reserved_w10;
@@ -220,7 +220,7 @@ package sfec_pkg;
   } polar_enc_desc_t;
 
   // COMPLETION RECORD
-  // Words 2 to 9 depend on the ring; unused words are written as zero.
+  // Words 2 to 9 depend on the ring, and unused words are written as zero.
   typedef struct packed {
     logic [191:0] reserved_w10;
     logic [255:0] result;
@@ -250,45 +250,45 @@ package sfec_pkg;
   // the job's error is known before the command leaves, and gives stored_span as zero when
   // the job does not combine.
   typedef struct packed {
-    job_tag_t                   job;
-    logic [CbIndexWidth-1:0]    index;
-    logic                       first;
-    logic                       last;
-    logic                       skip;            // no memory access for this block
-    logic                       abort;           // the job has seen an error response
-    logic                       base_graph;
-    logic [ZWidth-1:0]          z;
-    logic [ZSetWidth-1:0]       z_set;
-    logic [KWidth-1:0]          k_prime;         // CRC-protected bits, fillers start here
-    logic [KWidth-1:0]          k;               // Kb-column width of the block, 22Z or 10Z
-    logic [NcbWidth-1:0]        ncb;
-    logic [NcbWidth-1:0]        k0;
-    logic [CodedBitsWidth-1:0]  e;
-    logic [3:0]                 qm;
-    logic [RowWidth-1:0]        rows;
-    logic [IterWidth-1:0]       max_iter;
-    logic                       early_term;
-    crc_sel_e                   crc_sel;
-    logic                       harq_combine;
-    logic                       harq_writeback;
-    logic [NcbWidth-1:0]        stored_span;
-    logic [NcbWidth-1:0]        new_span;
-    addr_t                      llr_addr;        // first LLR byte of this block
-    addr_t                      harq_addr;       // 64-byte aligned base of this block
-    addr_t                      harq_region_end; // one past the job's last HARQ byte
+    job_tag_t                  job;
+    logic [CbIndexWidth-1:0]   index;
+    logic                      first;
+    logic                      last;
+    logic                      skip;             // no memory access for this block
+    logic                      abort;            // the job has seen an error response
+    logic                      base_graph;
+    logic [ZWidth-1:0]         z;
+    logic [ZSetWidth-1:0]      z_set;
+    logic [KWidth-1:0]         k_prime;          // CRC-protected bits, fillers start here
+    logic [KWidth-1:0]         k;                // Kb-column width of the block, 22Z or 10Z
+    logic [NcbWidth-1:0]       ncb;
+    logic [NcbWidth-1:0]       k0;
+    logic [CodedBitsWidth-1:0] e;
+    logic [3:0]                qm;
+    logic [RowWidth-1:0]       rows;
+    logic [IterWidth-1:0]      max_iter;
+    logic                      early_term;
+    crc_sel_e                  crc_sel;
+    logic                      harq_combine;
+    logic                      harq_writeback;
+    logic [NcbWidth-1:0]       stored_span;
+    logic [NcbWidth-1:0]       new_span;
+    addr_t                     llr_addr;         // first LLR byte of this block
+    addr_t                     harq_addr;        // 64-byte aligned base of this block
+    addr_t                     harq_region_end;  // one past the job's last HARQ byte
   } cb_cmd_t;
 
   // LLR BEAT
-  // One group of 32 lanes of one column, 6-bit values; lanes at or past Z are zero.
+  // One group of 32 lanes of one column in 6-bit values. Lanes at or past Z are zero.
   typedef logic [GroupLanes-1:0][LlrWidth-1:0] llr_group_t;
 
   // JOB EVENTS
   typedef enum logic [2:0] {
-    EVT_LLR_READ_ERROR  = 3'd0,
-    EVT_HARQ_READ_ERROR = 3'd1,
+    EVT_LLR_READ_ERROR   = 3'd0,
+    EVT_HARQ_READ_ERROR  = 3'd1,
     EVT_HARQ_WRITE_ERROR = 3'd2,
-    EVT_HARQ_DEP_FAIL   = 3'd3,
-    EVT_HARQ_DONE       = 3'd4
+    EVT_HARQ_DEP_FAIL    = 3'd3,
+    EVT_HARQ_DONE        = 3'd4
   } job_event_e;
 
 endpackage

@@ -1,4 +1,4 @@
-// Transport-block unit of the decode path: planner, TB table and desegmentation.
+// Transport-block unit of the decode path with the planner, TB table and desegmentation.
 module sfec_tbcrc
   import sfec_pkg::*;
   import sfec_tbcrc_pkg::*;
@@ -19,7 +19,7 @@ module sfec_tbcrc
   logic                              alloc_ready;
   job_tag_t                          alloc_job;
   logic                              alloc_valid;
-  logic          [             15:0] alloc_cookie;
+  logic          [  CookieWidth-1:0] alloc_cookie;
   ring_index_t                       alloc_index;
   logic                              alloc_fetch_error;
   logic                              record_valid;

@@ -1,4 +1,4 @@
-// Desegmentation of decoded blocks: CRC checks and byte-aligned payload beats.
+// Desegmentation of decoded blocks into CRC results and byte-aligned payload beats.
 module sfec_tbcrc_deseg
   import sfec_pkg::*;
   import sfec_tbcrc_pkg::*;
@@ -71,8 +71,8 @@ module sfec_tbcrc_deseg
   logic     [  ExponentWidth-1:0] exponent_q;
   logic     [ BeatIndexWidth-1:0] tb_full_words_q;
   logic     [                5:0] tb_tail_bits_q;
-  logic     [                5:0] dest_q;  // destination address mod 64
-  logic     [                5:0] last_byte_q;
+  logic     [  BeatBytesLog2-1:0] dest_q;  // destination address mod 64
+  logic     [  BeatBytesLog2-1:0] last_byte_q;
 
   logic                           block_last;
   logic     [   CbIndexWidth-1:0] blocks_after;
@@ -102,8 +102,9 @@ module sfec_tbcrc_deseg
       tb_tail_bits_q <= info_q.tb_bits[5:0];
     end
     if (state_q == DESEG_ADDRESS) begin
-      dest_q <= info_q.out_addr[5:0] + offset_q[5:0];
-      last_byte_q <= info_q.out_addr[5:0] + offset_q[5:0] + bytes_q[5:0] - 6'd1;
+      dest_q <= info_q.out_addr[BeatBytesLog2-1:0] + offset_q[BeatBytesLog2-1:0];
+      last_byte_q <= info_q.out_addr[BeatBytesLog2-1:0] + offset_q[BeatBytesLog2-1:0]
+          + bytes_q[BeatBytesLog2-1:0] - 1'b1;
     end
     if (take && sel_eop) begin
       iterations_q <= source_q ? hd1.iterations : hd0.iterations;
@@ -205,8 +206,8 @@ module sfec_tbcrc_deseg
   end
 
   // REALIGNMENT
-  // Byte m of an aligned word is byte m - s of the block's stream, s = dest mod 8; the
-  // tail of the previous word fills the first s bytes.
+  // Byte m of an aligned word is byte m - s of the block's stream, where s is the
+  // destination address mod 8. The tail of the previous word fills the first s bytes.
   logic [             63:0] previous_q;
   logic [   BytesWidth-1:0] remaining_q;
   logic                     first_word_q;
@@ -317,7 +318,7 @@ module sfec_tbcrc_deseg
       beat_q.addr        <= beat_addr_t'(lane_addr_q >> 3);
       beat_q.block_first <= first_pending_q;
       beat_q.block_last  <= lane_final_q;
-      beat_q.first_byte  <= dest_q[5:0];
+      beat_q.first_byte  <= dest_q;
       beat_q.last_byte   <= last_byte_q;
       beat_q.data        <= assembled;
     end

@@ -2,14 +2,15 @@
 module sfec_tbcrc_lift
   import sfec_pkg::*;
   import sfec_tables_pkg::*;
+  import sfec_tbcrc_pkg::*;
 (
-    input  logic                 clk,
-    input  logic                 compare,       // samples the fit flags
-    input  logic                 select,        // samples Z from the flags
-    input  logic [          2:0] info_columns,  // Kb of 22, 10, 9, 8 or 6 columns
-    input  logic [   KWidth-1:0] k_prime,
-    output logic [   ZWidth-1:0] z,
-    output logic [ZSetWidth-1:0] z_set
+    input  logic                          clk,
+    input  logic                          compare,       // samples the fit flags
+    input  logic                          select,        // samples Z from the flags
+    input  info_columns_e                 info_columns,
+    input  logic          [   KWidth-1:0] k_prime,
+    output logic          [   ZWidth-1:0] z,
+    output logic          [ZSetWidth-1:0] z_set
 );
 
   typedef logic [KWidth-1:0] product_list_t[NumLiftingSizes];
@@ -35,10 +36,11 @@ module sfec_tbcrc_lift
   always_comb begin
     for (int unsigned index = 0; index < NumLiftingSizes; index++) begin
       case (info_columns)
-        3'd0: fits[index] = (Product22[index] >= k_prime);
-        3'd1: fits[index] = (Product10[index] >= k_prime);
-        3'd2: fits[index] = (Product9[index] >= k_prime);
-        3'd3: fits[index] = (Product8[index] >= k_prime);
+        INFO_COLUMNS_22: fits[index] = (Product22[index] >= k_prime);
+        INFO_COLUMNS_10: fits[index] = (Product10[index] >= k_prime);
+        INFO_COLUMNS_9: fits[index] = (Product9[index] >= k_prime);
+        INFO_COLUMNS_8: fits[index] = (Product8[index] >= k_prime);
+        INFO_COLUMNS_6: fits[index] = (Product6[index] >= k_prime);
         default: fits[index] = (Product6[index] >= k_prime);
       endcase
     end

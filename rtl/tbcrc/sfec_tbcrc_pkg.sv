@@ -10,6 +10,16 @@ package sfec_tbcrc_pkg;
   localparam int unsigned PendingWidth = 10;
   localparam int unsigned IterSumWidth = 12;
   localparam int unsigned BitmapWidth = 160;
+  localparam int unsigned CookieWidth = 16;
+
+  // SYSTEMATIC COLUMNS OF THE BASE GRAPH
+  typedef enum logic [2:0] {
+    INFO_COLUMNS_22,
+    INFO_COLUMNS_10,
+    INFO_COLUMNS_9,
+    INFO_COLUMNS_8,
+    INFO_COLUMNS_6
+  } info_columns_e;
 
   // JOB FACTS FOR DESEGMENTATION
   typedef struct packed {
@@ -59,13 +69,13 @@ package sfec_tbcrc_pkg;
 
   // PAYLOAD BEAT
   typedef struct packed {
-    job_tag_t   job;
-    beat_addr_t addr;
-    logic       block_first;
-    logic       block_last;
-    logic [5:0] first_byte;   // valid with block_first
-    logic [5:0] last_byte;    // valid with block_last
-    beat_t      data;
+    job_tag_t                 job;
+    beat_addr_t               addr;
+    logic                     block_first;
+    logic                     block_last;
+    logic [BeatBytesLog2-1:0] first_byte;   // valid with block_first
+    logic [BeatBytesLog2-1:0] last_byte;    // valid with block_last
+    beat_t                    data;
   } payload_beat_t;
 
 endpackage

@@ -4,25 +4,25 @@ module sfec_tbcrc_plan
   import sfec_tables_pkg::*;
   import sfec_tbcrc_pkg::*;
 (
-    input  logic                             clk,
-    input  logic                             rst_n,
-           sfec_desc_if.sink                 desc,
+    input  logic                               clk,
+    input  logic                               rst_n,
+           sfec_desc_if.sink                   desc,
     // TB TABLE
-    input  logic                             alloc_ready,
-    input  job_tag_t                         alloc_job,
-    output logic                             alloc_valid,
-    output logic             [         15:0] alloc_cookie,
-    output ring_index_t                      alloc_index,
-    output logic                             alloc_fetch_error,
-    output logic                             record_valid,
-    output job_tag_t                         record_job,
-    output logic                             record_reject,
-    output tb_job_t                          record_info,
-    output logic             [SpanWidth-1:0] record_span,
+    input  logic                               alloc_ready,
+    input  job_tag_t                           alloc_job,
+    output logic                               alloc_valid,
+    output logic             [CookieWidth-1:0] alloc_cookie,
+    output ring_index_t                        alloc_index,
+    output logic                               alloc_fetch_error,
+    output logic                               record_valid,
+    output job_tag_t                           record_job,
+    output logic                               record_reject,
+    output tb_job_t                            record_info,
+    output logic             [  SpanWidth-1:0] record_span,
     // COMMAND EMITTER
-    output logic                             plan_valid,
-    input  logic                             plan_ready,
-    output tb_plan_t                         plan
+    output logic                               plan_valid,
+    input  logic                               plan_ready,
+    output tb_plan_t                           plan
 );
 
   // CONSTANTS
@@ -116,7 +116,7 @@ module sfec_tbcrc_plan
   logic           [               5:0] symbol_bits_q;  // NL * Qm
   logic           [      NumWidth-1:0] lbrm_numerator_q;
   logic                                lbrm_unlimited_q;
-  logic           [               2:0] info_columns_q;  // 22, 10, 9, 8 or 6 columns
+  info_columns_e                       info_columns_q;
   logic           [  CbIndexWidth-1:0] count_q;
   logic           [        KWidth-1:0] k_prime_q;
   logic           [        ZWidth-1:0] z_q;
@@ -145,7 +145,7 @@ module sfec_tbcrc_plan
   logic           [    ReachWidth-1:0] reach_q;
   logic           [      NcbWidth-1:0] reach_clamped_q;
   logic           [      NcbWidth-1:0] span_q;
-  logic           [               6:0] span_columns_q;
+  logic           [   ColumnWidth-1:0] span_columns_q;
   logic           [      RowWidth-1:0] rows_q;
   logic           [   StrideWidth-1:0] stride_q;
   logic           [   RegionWidth-1:0] region_q;
@@ -185,7 +185,7 @@ module sfec_tbcrc_plan
   assign accept = desc.valid && desc.ready;
 
   assign alloc_valid = accept;
-  assign alloc_cookie = desc.fetch_error ? 16'd0 : fields.cookie;
+  assign alloc_cookie = desc.fetch_error ? '0 : fields.cookie;
   assign alloc_index = desc.index;
   assign alloc_fetch_error = desc.fetch_error;
 
@@ -220,7 +220,8 @@ module sfec_tbcrc_plan
       (qm_q == 4'd8);
   assign fields_bad = (tbs_q < TbsMin) || (tbs_q > TbsWidth'(TbsMax)) || (tbs_q[2:0] != 3'd0) ||
       !qm_legal || (layers_q == 3'd0) || (layers_q > 3'd4) || (max_iter_q == '0) ||
-      (max_iter_q > IterLimit) || (coded_bits_q == 32'd0) || (coded_bits_q[31:24] != 8'd0) ||
+      (max_iter_q > IterLimit) || (coded_bits_q == 32'd0) ||
+      (coded_bits_q[31:CodedBitsWidth] != '0) ||
       ((combine_q || writeback_q) && (harq_addr_q[BeatBytesLog2-1:0] != '0));
   assign crc_long = (tbs_q > TbsCrc16Max);
 
@@ -249,15 +250,15 @@ module sfec_tbcrc_plan
   always_ff @(posedge clk) begin
     if (state_q == PLAN_SEGMENT) begin
       if (base_graph_q == 1'b0) begin
-        info_columns_q <= 3'd0;
+        info_columns_q <= INFO_COLUMNS_22;
       end else if (b_q > Bg2Cols10Above) begin
-        info_columns_q <= 3'd1;
+        info_columns_q <= INFO_COLUMNS_10;
       end else if (b_q > Bg2Cols9Above) begin
-        info_columns_q <= 3'd2;
+        info_columns_q <= INFO_COLUMNS_9;
       end else if (b_q > Bg2Cols8Above) begin
-        info_columns_q <= 3'd3;
+        info_columns_q <= INFO_COLUMNS_8;
       end else begin
-        info_columns_q <= 3'd4;
+        info_columns_q <= INFO_COLUMNS_6;
       end
     end
   end
@@ -403,7 +404,7 @@ module sfec_tbcrc_plan
 
   always_ff @(posedge clk) begin
     if (state_q == PLAN_DIV_ROWS && div_done) begin
-      span_columns_q <= 7'(div_quotient) + 7'(div_remainder != '0);
+      span_columns_q <= ColumnWidth'(div_quotient) + ColumnWidth'(div_remainder != '0);
     end
     if (state_q == PLAN_ROWS) begin
       if (rows_total < rows_info + 8'(RowsMin)) begin

@@ -3,42 +3,42 @@ module sfec_tbcrc_table
   import sfec_pkg::*;
   import sfec_tbcrc_pkg::*;
 (
-    input  logic                              clk,
-    input  logic                              rst_n,
+    input  logic                                clk,
+    input  logic                                rst_n,
     // ALLOCATION AND PLAN
-    output logic                              alloc_ready,
-    output job_tag_t                          alloc_job,
-    input  logic                              alloc_valid,
-    input  logic              [         15:0] alloc_cookie,
-    input  ring_index_t                       alloc_index,
-    input  logic                              alloc_fetch_error,
-    input  logic                              record_valid,
-    input  job_tag_t                          record_job,
-    input  logic                              record_reject,
-    input  tb_job_t                           record_info,
-    input  logic              [SpanWidth-1:0] record_span,
-    input  logic                              sent_valid,
-    input  job_tag_t                          sent_job,
+    output logic                                alloc_ready,
+    output job_tag_t                            alloc_job,
+    input  logic                                alloc_valid,
+    input  logic              [CookieWidth-1:0] alloc_cookie,
+    input  ring_index_t                         alloc_index,
+    input  logic                                alloc_fetch_error,
+    input  logic                                record_valid,
+    input  job_tag_t                            record_job,
+    input  logic                                record_reject,
+    input  tb_job_t                             record_info,
+    input  logic              [  SpanWidth-1:0] record_span,
+    input  logic                                sent_valid,
+    input  job_tag_t                            sent_job,
     // EVENTS
-           sfec_evt_if.sink                   evt_llr,
-           sfec_evt_if.sink                   evt_harq,
+           sfec_evt_if.sink                     evt_llr,
+           sfec_evt_if.sink                     evt_harq,
     // DESEGMENTATION
-    input  job_tag_t                          lookup_job,
-    output tb_job_t                           lookup_info,
-    input  logic                              result_valid,
-    input  block_result_t                     result,
-    input  logic                              burst_open_valid,
-    input  job_tag_t                          burst_open_job,
-    input  logic                              burst_drop_valid,
-    input  job_tag_t                          burst_drop_job,
-    input  logic                              burst_done_valid,
-    input  job_tag_t                          burst_done_job,
-    input  logic                              burst_error,
-    input  logic                              block_written_valid,
-    input  job_tag_t                          block_written_job,
-    output logic              [  NumJobs-1:0] job_error,
+    input  job_tag_t                            lookup_job,
+    output tb_job_t                             lookup_info,
+    input  logic                                result_valid,
+    input  block_result_t                       result,
+    input  logic                                burst_open_valid,
+    input  job_tag_t                            burst_open_job,
+    input  logic                                burst_drop_valid,
+    input  job_tag_t                            burst_drop_job,
+    input  logic                                burst_done_valid,
+    input  job_tag_t                            burst_done_job,
+    input  logic                                burst_error,
+    input  logic                                block_written_valid,
+    input  job_tag_t                            block_written_job,
+    output logic              [    NumJobs-1:0] job_error,
     // COMPLETION
-           sfec_cpl_if.source                 cpl
+           sfec_cpl_if.source                   cpl
 );
 
   localparam int unsigned CountWidth = JobTagWidth + 1;
@@ -52,7 +52,7 @@ module sfec_tbcrc_table
   logic        [   NumJobs-1:0]                   axi_error_q;
   logic        [   NumJobs-1:0]                   harq_dep_q;
   logic        [   NumJobs-1:0]                   harq_done_q;
-  logic        [   NumJobs-1:0][            15:0] cookie_q;
+  logic        [   NumJobs-1:0][ CookieWidth-1:0] cookie_q;
   ring_index_t [   NumJobs-1:0]                   index_q;
   tb_job_t     [   NumJobs-1:0]                   info_q;
   logic        [   NumJobs-1:0][   SpanWidth-1:0] span_q;

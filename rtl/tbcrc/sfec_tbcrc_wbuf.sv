@@ -1,4 +1,4 @@
-// Payload burst buffer: gathers beats into bursts and writes them through the DMA.
+// Payload buffer that gathers beats into bursts and writes them through the DMA.
 module sfec_tbcrc_wbuf
   import sfec_pkg::*;
   import sfec_tbcrc_pkg::*;
@@ -32,22 +32,23 @@ module sfec_tbcrc_wbuf
   localparam int unsigned OutputDepth = 3;
   localparam int unsigned OutputCountWidth = $clog2(OutputDepth + 1);
   localparam int unsigned PageBeatsLog2 = 12 - BeatBytesLog2;
-  // Beats that can still reach the buffer after room drops: three pipeline stages, one flush
-  // word and one cycle of the registered room flag
+  // Beats that can still arrive after room drops, from three pipeline stages, one flush word
+  // and the registered room flag
   localparam int unsigned InFlight = 6;
+  localparam logic [BeatBytesLog2-1:0] LastByte = '1;
 
   typedef struct packed {
     job_tag_t                 job;
     beat_addr_t               addr;
     logic [BurstLenWidth-1:0] len;
-    logic [5:0]               first_byte;
-    logic [5:0]               last_byte;
+    logic [BeatBytesLog2-1:0] first_byte;
+    logic [BeatBytesLog2-1:0] last_byte;
   } burst_t;
 
   typedef struct packed {
     logic [BurstLenWidth-1:0] len;
-    logic [5:0]               first_byte;
-    logic [5:0]               last_byte;
+    logic [BeatBytesLog2-1:0] first_byte;
+    logic [BeatBytesLog2-1:0] last_byte;
     logic                     drop;
   } write_t;
 
@@ -83,7 +84,7 @@ module sfec_tbcrc_wbuf
   logic                             open_q;
   beat_addr_t                       start_q;
   logic       [    BurstLenWidth:0] beats_q;
-  logic       [                5:0] first_byte_q;
+  logic       [  BeatBytesLog2-1:0] first_byte_q;
   logic       [    BurstLenWidth:0] beats_next;
   logic                             close;
   burst_t                           closing;
@@ -114,7 +115,7 @@ module sfec_tbcrc_wbuf
     if (beat_valid) begin
       if (!open_q) begin
         start_q <= beat.addr;
-        first_byte_q <= beat.block_first ? beat.first_byte : 6'd0;
+        first_byte_q <= beat.block_first ? beat.first_byte : '0;
       end
     end
   end
@@ -122,8 +123,8 @@ module sfec_tbcrc_wbuf
   assign closing.job = beat.job;
   assign closing.addr = open_q ? start_q : beat.addr;
   assign closing.len = BurstLenWidth'(beats_next - 1'b1);
-  assign closing.first_byte = open_q ? first_byte_q : (beat.block_first ? beat.first_byte : 6'd0);
-  assign closing.last_byte = beat.block_last ? beat.last_byte : 6'd63;
+  assign closing.first_byte = open_q ? first_byte_q : (beat.block_first ? beat.first_byte : '0);
+  assign closing.last_byte = beat.block_last ? beat.last_byte : LastByte;
 
   assign burst_open_valid = close;
   assign burst_open_job = beat.job;
@@ -164,7 +165,7 @@ module sfec_tbcrc_wbuf
   end
 
   // ADDRESS ISSUE
-  // The error flag is sampled when a burst leaves the queue; a presented address is held.
+  // The error flag is sampled when a burst leaves the queue. An address once presented is held.
   logic aw_valid_q;
   burst_t aw_q;
   logic write_push;
@@ -231,8 +232,8 @@ module sfec_tbcrc_wbuf
   logic    [   BurstLenWidth-1:0] beat_index_q;
   logic                           read_pending_q;
   logic                           read_last_q;
-  logic    [                 5:0] read_low_q;
-  logic    [                 5:0] read_high_q;
+  logic    [   BeatBytesLog2-1:0] read_low_q;
+  logic    [   BeatBytesLog2-1:0] read_high_q;
   logic    [OutputCountWidth-1:0] output_count;
   logic                           output_valid;
   logic                           output_ready;
@@ -268,8 +269,8 @@ module sfec_tbcrc_wbuf
   always_ff @(posedge clk) begin
     if (ram_read) begin
       read_last_q <= read_last;
-      read_low_q  <= (beat_index_q == '0) ? write_head.first_byte : 6'd0;
-      read_high_q <= read_last ? write_head.last_byte : 6'd63;
+      read_low_q  <= (beat_index_q == '0) ? write_head.first_byte : '0;
+      read_high_q <= read_last ? write_head.last_byte : LastByte;
     end
   end
 
@@ -277,7 +278,8 @@ module sfec_tbcrc_wbuf
     output_in.data = ram_data;
     output_in.last = read_last_q;
     for (int unsigned lane = 0; lane < StrbWidth; lane++) begin
-      output_in.strb[lane] = (6'(lane) >= read_low_q) && (6'(lane) <= read_high_q);
+      output_in.strb[lane] = (BeatBytesLog2'(lane) >= read_low_q)
+          && (BeatBytesLog2'(lane) <= read_high_q);
     end
   end
 

@@ -8,33 +8,33 @@ module sfec_ring_unsupported
           sfec_cpl_if.source cpl
 );
 
-  logic        pending;
-  cpl_record_t record;
+  logic        pending_q;
+  cpl_record_t record_q;
 
-  assign desc.ready = !pending || cpl.ready;
-  assign cpl.valid  = pending;
-  assign cpl.record = record;
+  assign desc.ready = rst_n && (!pending_q || cpl.ready);
+  assign cpl.valid  = rst_n && pending_q;
+  assign cpl.record = record_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pending <= 1'b0;
+      pending_q <= 1'b0;
     end else if (desc.valid && desc.ready) begin
-      pending <= 1'b1;
+      pending_q <= 1'b1;
     end else if (cpl.ready) begin
-      pending <= 1'b0;
+      pending_q <= 1'b0;
     end
   end
 
   // RECORD
   always_ff @(posedge clk) begin
     if (desc.valid && desc.ready) begin
-      record            <= '0;
-      record.desc_index <= desc.index;
+      record_q            <= '0;
+      record_q.desc_index <= desc.index;
       if (desc.fetch_error) begin
-        record.status <= STATUS_FETCH_ERROR;
+        record_q.status <= STATUS_FETCH_ERROR;
       end else begin
-        record.status <= STATUS_UNSUPPORTED;
-        record.cookie <= desc.desc[15:0];
+        record_q.status <= STATUS_UNSUPPORTED;
+        record_q.cookie <= desc.desc[15:0];
       end
     end
   end

@@ -31,9 +31,9 @@ module sfec_top_chk
 
   addr_t                  write_start[MaxHarqWrites];
   addr_t                  write_end  [MaxHarqWrites];
-  logic  [IndexWidth-1:0] head;
-  logic  [IndexWidth-1:0] tail;
-  logic  [  IndexWidth:0] count;
+  logic  [IndexWidth-1:0] head_q;
+  logic  [IndexWidth-1:0] tail_q;
+  logic  [  IndexWidth:0] count_q;
   logic                   aw_harq;
   logic                   b_harq;
   logic                   ar_harq;
@@ -49,19 +49,19 @@ module sfec_top_chk
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      head  <= '0;
-      tail  <= '0;
-      count <= '0;
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
     end else begin
       if (aw_harq) begin
-        write_start[tail] <= m_axi_awaddr;
-        write_end[tail]   <= m_axi_awaddr + ((addr_t'(m_axi_awlen) + 1) << BeatBytesLog2);
-        tail              <= tail + 1'b1;
+        write_start[tail_q] <= m_axi_awaddr;
+        write_end[tail_q]   <= m_axi_awaddr + ((addr_t'(m_axi_awlen) + 1) << BeatBytesLog2);
+        tail_q              <= tail_q + 1'b1;
       end
       if (b_harq) begin
-        head <= head + 1'b1;
+        head_q <= head_q + 1'b1;
       end
-      count <= count + (IndexWidth + 1)'(aw_harq) - (IndexWidth + 1)'(b_harq);
+      count_q <= count_q + (IndexWidth + 1)'(aw_harq) - (IndexWidth + 1)'(b_harq);
     end
   end
 
@@ -69,26 +69,31 @@ module sfec_top_chk
     overlap = 1'b0;
     for (int unsigned slot = 0; slot < MaxHarqWrites; slot++) begin
       logic [IndexWidth-1:0] offset;
-      offset = IndexWidth'(slot) - head;
-      if ((IndexWidth + 1)'(offset) < count && read_start < write_end[slot] && write_start[slot] < read_end) begin
+      offset = IndexWidth'(slot) - head_q;
+      if (((IndexWidth + 1)'(offset) < count_q) && (read_start < write_end[slot])
+          && (write_start[slot] < read_end)) begin
         overlap = 1'b1;
       end
     end
   end
 
   // PROPERTIES
-  harq_read_after_write :
+  a_harq_read_after_write :
   assert property (@(posedge clk) disable iff (!rst_n) ar_harq |-> !overlap)
   else $error("HARQ read overlaps a HARQ write awaiting its B response");
 
-  harq_write_table_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) !(aw_harq && !b_harq && count == (IndexWidth + 1)'(MaxHarqWrites)));
+  a_harq_write_table_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(aw_harq && !b_harq && (count_q == (IndexWidth + 1)'(MaxHarqWrites))))
+  else $error("more HARQ writes outstanding than the checker tracks");
 
-  no_b_without_write :
-  assert property (@(posedge clk) disable iff (!rst_n) b_harq |-> (count != 0));
+  a_no_b_without_write :
+  assert property (@(posedge clk) disable iff (!rst_n) b_harq |-> (count_q != 0))
+  else $error("HARQ write response without an outstanding write");
 
-  ready_high :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rready && m_axi_bready);
+  a_ready_high :
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_rready && m_axi_bready)
+  else $error("RREADY or BREADY low out of reset");
 
 endmodule
 
