@@ -34,7 +34,8 @@ DECLARATION = re.compile(r"^\s*((localparam|parameter|typedef|logic|wire|reg|bit
                          r"input|output|inout|import|export|function|task|automatic)\b|(\w+::)?\w+_t\s*[\w\[])")
 SKIPPED = re.compile(r"^\s*(\.|`|module|interface|package|endmodule|endpackage|endinterface|for\b|"
                      r"assert|assume|cover|\$)")
-ASSIGNMENT = re.compile(r"^(\s*(?:assign\s+|[\w']+\s*:\s*)?(?:\{[^}]*\}|[\w.]+(?:\[[^\]]*\])*(?:\.\w+)*)\s*<?=)(?!=)(.*)$")
+ASSIGNMENT = re.compile(r"^(\s*(?:assign\s+|[\w']+\s*:\s*)?"
+                        r"(?:\{[^}]*\}|\w+(?:\[(?:[^\[\]]|\[[^\]]*\])*\]|\.\w+)*)\s*<?=)(?!=)(.*)$")
 GENERATE = re.compile(r"\bbegin\s*:")
 CONDITION = re.compile(r"\b(if|case)\s*\(")
 CONTROL_WORDS = ("valid ready state busy done last first start pending active count ptr credit full "
@@ -45,7 +46,11 @@ CONTROL_WORDS = ("valid ready state busy done last first start pending active co
 
 
 def code_lines(path):
-    """Yield (number, prefix, expression) for every line of run-time logic with an expression."""
+    """Yield number, prefix, expression, suffix and statement of each line of run-time logic.
+
+    Only the expression may be mutated: the right-hand side of an assignment, the condition of
+    an if, or the whole of a continuation line.
+    """
     lines = path.read_text().splitlines()
     functions = {}  # name: (first line, last line)
     for number, text in enumerate(lines):
@@ -107,13 +112,13 @@ def code_lines(path):
             yield number, "", text, "", owner
 
 
-def in_cast_width(text, position):
-    """True inside the width of a cast such as (Width + 1)'(value)."""
+def in_width(text, position):
+    """True inside a cast width, (Width + 1)'(value), or a repeat count, {(Width - 1) {bit}}."""
     depth = 0
     for index in range(position, len(text)):
         depth += {"(": 1, ")": -1}.get(text[index], 0)
         if depth < 0:
-            return text[index + 1:index + 2] == "'"
+            return text[index + 1:].lstrip()[:1] in ("'", "{")
     return False
 
 
@@ -121,7 +126,7 @@ def mutate(prefix, expression, suffix):
     for old, new in OPERATORS:
         pattern = re.escape(old) + (r"(?![\w'])" if old[-1].isdigit() else "")
         for match in re.finditer(pattern, expression):
-            if not in_cast_width(expression, match.start()):
+            if not in_width(expression, match.start()):
                 return prefix + expression[:match.start()] + new + expression[match.end():] + suffix
     return None
 
@@ -158,7 +163,8 @@ files = sorted(f for f in pathlib.Path("rtl", args.unit).glob("*.sv")
 pool = {"control": [], "data": []}
 for path in files:
     for number, prefix, expression, suffix, owner in code_lines(path):
-        if mutate(prefix, expression, suffix) and (str(path), (prefix + expression + suffix).strip()) not in drawn:
+        text = (prefix + expression + suffix).strip()
+        if mutate(prefix, expression, suffix) and (str(path), text) not in drawn:
             pool[kind_of(owner)].append(f"{path}\t{number}")
 if args.list:
     for kind, lines in pool.items():

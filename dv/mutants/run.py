@@ -43,17 +43,21 @@ def copy_tree(destination):
                                                   and name in ("build", ".git")])
 
 
-def run_make(copy, target, limit):
-    """Return the exit code of make, or None when it ran past the limit."""
-    with (copy / f"{target}.log").open("w") as log:
-        process = subprocess.Popen(["make", "--no-print-directory", target], cwd=copy, stdout=log,
-                                   stderr=subprocess.STDOUT, env=environment, start_new_session=True)
+def run(copy, command, limit, log_name):
+    """Return the exit code, or None when the command ran past the limit."""
+    with (copy / log_name).open("w") as log:
+        process = subprocess.Popen(command, cwd=copy, stdout=log, stderr=subprocess.STDOUT,
+                                   env=environment, start_new_session=True)
         try:
             return process.wait(timeout=limit)
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             return None
+
+
+def run_make(copy, target, limit):
+    return run(copy, ["make", "--no-print-directory", target], limit, f"{target}.log")
 
 
 def build_failed(copy, test):
@@ -67,12 +71,17 @@ base = work / f"base-{name}"
 copy_tree(base)
 if run_make(base, "model-lib", 600) != 0:
     raise SystemExit("mutants: the reference model library does not build")
+
+
+def clean_run(test):
+    start = time.time()
+    return run_make(base, test, 1800), time.time() - start
+
+
 limits = {}
 tests = sorted({row[7] for row in rows})
 with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-    for test, (code, seconds) in zip(tests, pool.map(
-            lambda test: (lambda start: (run_make(base, test, 1800), time.time() - start))(time.time()),
-            tests)):
+    for test, (code, seconds) in zip(tests, pool.map(clean_run, tests)):
         print(f"clean {test}: {'passes' if code == 0 else 'FAILS'} in {seconds:.0f} s", flush=True)
         limits[test] = (args.timeout or max(300, 3 * int(seconds))) if code == 0 else None
 
@@ -89,19 +98,26 @@ def run_mutant(row):
     target = copy / path
     lines = target.read_text().splitlines(keepends=True)
     code = [line.split("//")[0].strip() for line in lines]
-    found = [int(number) - 1] if code[int(number) - 1:int(number)] == [old] else [
-        index for index, text in enumerate(code) if text == old]
-    if len(found) != 1:
+    # A line that moved is taken at the nearest place that holds its text
+    found = sorted((abs(index + 1 - int(number)), index) for index, text in enumerate(code)
+                   if text == old)
+    if not found:
         shutil.rmtree(copy, ignore_errors=True)
         return "gone", 0, "line no longer in the file"
-    line = lines[found[0]]
-    lines[found[0]] = line[:len(line) - len(line.lstrip())] + new + "\n"
+    line = lines[found[0][1]]
+    lines[found[0][1]] = line[:len(line) - len(line.lstrip())] + new + "\n"
     target.write_text("".join(lines))
     start = time.time()
     result = run_make(copy, test, limits[test])
     seconds = time.time() - start
     if result is None:
         verdict, note = "no-verdict", f"time-out after {limits[test]} s"
+    elif result == 0 and waivers.get(ident, ("",))[0] == "eqy":
+        (copy / "gold").symlink_to(base)
+        proof = run(copy, ["eqy", "-j", "2", "-f", f"dv/mutants/eqy/{ident}.eqy", "-d", "build/eqy"],
+                    1800, "eqy.log")
+        verdict = "equivalent" if proof == 0 else "survived"
+        note = "eqy proves it" if proof == 0 else "eqy does not prove it"
     elif result == 0:
         verdict, note = "survived", waivers.get(ident, ("", ""))[1]
     elif build_failed(copy, test):
@@ -130,12 +146,15 @@ output.write_text("id\tunit\ttest\tverdict\tseconds\tnote\n"
 # VERDICT
 # A survivor passes only with a waiver; at most two waivers may rest on an argument alone.
 verdicts = [line.split("\t") for line in results]
-unexplained = [v[0] for v in verdicts if v[3] == "survived" and v[0] not in waivers]
+unexplained = [v[0] for v in verdicts if v[3] == "survived"
+               and waivers.get(v[0], ("eqy",))[0] == "eqy"]
 unrun = [v[0] for v in verdicts if v[3] in ("no-verdict", "no-build", "gone")]
 argued = [ident for ident, (basis, _reason) in waivers.items() if basis != "eqy"]
 killed = sum(v[3] == "killed" for v in verdicts)
-print(f"{killed} killed, {len(verdicts) - killed - len(unrun)} survived "
-      f"({len(unexplained)} unexplained), {len(unrun)} without a verdict: {' '.join(unrun)}")
+proved = sum(v[3] == "equivalent" for v in verdicts)
+print(f"{killed} killed, {proved} proved equivalent, "
+      f"{len(verdicts) - killed - proved - len(unrun)} survived ({len(unexplained)} unexplained), "
+      f"{len(unrun)} without a verdict {' '.join(unrun)}")
 if len(argued) > 2:
     print(f"more than two argued waivers: {' '.join(argued)}")
 raise SystemExit(1 if unexplained or unrun or len(argued) > 2 else 0)
