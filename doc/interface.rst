@@ -559,8 +559,8 @@ Memory formats
 - HARQ buffers are 64-byte aligned. Each code block r of a job owns a stride of
   ``ceil(Ncb·6/512)`` beats starting at ``harq_addr + 64·r·stride``. Position p of
   the block's circular buffer is held as a 6-bit two's complement value in bits
-  6p to 6p + 5 of the block's bit stream, where stream bit b is bit b mod 8 of byte
-  b/8. The job's HARQ region is ``harq_addr`` up to ``harq_addr + 64·C·stride``.
+  6p (least significant) to 6p + 5 of the block's bit stream, where stream bit b is
+  bit b mod 8 of byte b/8. A stored value of −32 is used as −32. The job's HARQ region is ``harq_addr`` up to ``harq_addr + 64·C·stride``.
 
 LDPC decode job
 ---------------
@@ -577,7 +577,7 @@ slot, when any of these holds:
 - C > 152, or C > 1 and B is not a multiple of 8·C;
 - ``coded_bits`` is 0, is 2^24 or more, or is not a multiple of ``layers``·``qm``,
   or some block gets E = 0;
-- ``lbrm_enable`` is set and Nref < K − 2Z + 1 (the buffer cannot hold the
+- ``lbrm_enable`` is set and Nref ≤ K − 2Z (the buffer must be longer than the
   systematic part);
 - ``harq_combine`` is set and ``harq_span`` exceeds Ncb;
 - ``harq_combine`` or ``harq_writeback`` is set and ``harq_addr`` is not 64-byte
@@ -643,21 +643,24 @@ stride with the new span: positions below the new span carry the decoder input
 values (fillers +31), and positions at or above it in the last beat are written as
 zero.
 
-A read of a job's HARQ region is never issued while a HARQ write of an earlier job
-to an overlapping region, or an earlier block's write of the same job, is awaiting
-its B response. Jobs on one region therefore see each other's results in ring order.
+A HARQ read of a job is never issued while a HARQ write to an overlapping region,
+of an earlier job or of the same job, is awaiting its B response. A block's
+write-back therefore starts only after all of its own reads have been issued. Jobs on one region therefore see each other's results in ring order.
 
-Poisoning is decided when the job's last HARQ write is acknowledged, from the error
-responses the job has received until then. A job with ``harq_writeback`` that has
-received an error response on any of its reads or writes by that point poisons its
-region, because its remaining blocks skip their write-back. A job that writes back
-without combining and has received no error response by that point clears the poison
-entries that its region covers. An error that arrives later (a payload write of a
-single-block job, say) fails the job with AXI_ERROR and changes no poison entry.
+Poisoning is decided when the job's last HARQ write is acknowledged. A job with
+``harq_writeback`` poisons its region when it has received an error response on an
+LLR read, a HARQ read or a HARQ write, or when some of its blocks skipped their
+write-back. Blocks skip it once any error of the job is known as they pass the HARQ
+stage, so a payload write error of block 0 of a long TB can cause it. A job that
+writes back without combining and does neither of these clears the poison entries
+that lie wholly inside its region. An error that arrives after the decision (a
+payload write of a single-block job, say) fails the job with AXI_ERROR and changes
+no poison entry.
 
 A later job that combines from a region overlapping a poisoned one completes with
 HARQ_DEP. It reads and writes no HARQ data and writes no payload. The poison table
-holds 8 regions. When it is full and another region is poisoned, the sticky flag
+holds 8 regions, one entry for each poisoning, without merging. When it is full and
+another region is poisoned, that region is not recorded, the sticky flag
 (``STATUS[4]``) is set and every combining job fails with HARQ_DEP until
 ``HARQ_CTRL[0]`` is written. A clear in the same cycle as a new poisoning keeps the
 new region.
@@ -692,8 +695,8 @@ Hard decision bit k is 1 when A < 0.
 
 Early termination, when enabled, is checked at the end of every iteration,
 including the last. The block stops when every row's parity of the signs written in
-this iteration was even for every lane, no written A value changed sign in this
-iteration, and the block's CRC over hard-decision bits 0 to K' − 1 has remainder
+this iteration was even for every lane, no A value written in this iteration
+differs in sign from the value its row read, and the block's CRC over hard-decision bits 0 to K' − 1 has remainder
 zero (CRC24B when C > 1, the TB CRC when C = 1). The block's iteration count is
 then the number of the iteration, from 1. A block that does not stop runs
 ``max_iter`` iterations. The output is the hard decisions when the block stops.

@@ -200,30 +200,12 @@ DecodeOutcome decode_codeword(const int8_t* input, const DecodeParams& params) {
         std::memcpy(&app[edge.base], qc + (z - edge.shift), sizeof(int16_t) * edge.shift);
       }
 
-      // Lanes at or above Z are padding and are masked out here
-      for (unsigned g = 0; g < vectors && syndrome_even; ++g) {
-        for (unsigned l = 0; l < kVector && g * kVector + l < z; ++l) {
-          if (parity[g][l]) {
-            syndrome_even = false;
-            break;
-          }
-        }
-      }
-      if (!sign_changed) {
-        for (unsigned l = 0; l < kVector; ++l) sign_changed |= changed[l] != 0;
-        if (sign_changed && z % kVector != 0) {
-          sign_changed = false;
-          for (unsigned c = 0; c < degree && !sign_changed; ++c) {
-            const int16_t* a = &old_app[size_t{c} * lanes];
-            const int16_t* qc = &q[size_t{c} * lanes];
-            for (unsigned l = 0; l < z; ++l) {
-              if ((qc[l] < 0) != (a[l] < 0)) {
-                sign_changed = true;
-                break;
-              }
-            }
-          }
-        }
+      // Lanes at or above Z read zero and keep zero messages, so they never flip or add parity
+      Lanes odd = zero;
+      for (unsigned g = 0; g < vectors; ++g) odd |= parity[g];
+      for (unsigned l = 0; l < kVector; ++l) {
+        syndrome_even = syndrome_even && odd[l] == 0;
+        sign_changed = sign_changed || changed[l] != 0;
       }
     }
 

@@ -90,6 +90,36 @@ int main() {
   check(by_codeword.bits == by_engine.bits && by_codeword.iterations == by_engine.iterations,
         "engine layout and codeword order agree");
 
+  // Job level: an all-zero TB has zero CRCs, so the all-zero codeword decodes to it
+  Model block;
+  DecodeDescriptor desc;
+  desc.cookie = 0x5A5A;
+  desc.tbs = 19992;
+  desc.base_graph = 0;
+  desc.qm = 4;
+  desc.layers = 2;
+  desc.max_iter = 6;
+  desc.early_term = true;
+  desc.harq_writeback = true;
+  desc.coded_bits = 30000;
+  desc.llr_addr = 0x1001;
+  desc.out_addr = 0x200003;
+  desc.harq_addr = 0x400000;
+  const std::vector<int8_t> llrs(desc.coded_bits, 12);
+  block.memory.write(desc.llr_addr, reinterpret_cast<const uint8_t*>(llrs.data()), llrs.size());
+  const auto raw = desc.pack();
+  const JobResult result = block.run_job(RingLdpcDecode, raw.data(), 7);
+  check(result.status == Status::Ok && result.plan.c == 3, "all-zero TB decodes in three blocks");
+  check(result.record[0] == 0x5A && result.record[1] == 0x5A && result.record[2] == 0 && result.record[4] == 7,
+        "record cookie, status and index");
+  check(result.writes.size() == 4 && result.writes[0].data.size() == desc.tbs / 8, "payload and three HARQ writes");
+  check(result.writes.size() == 4 && result.writes[1].addr == desc.harq_addr &&
+            result.writes[2].addr == desc.harq_addr + 64ull * result.plan.stride_beats,
+        "HARQ block addresses");
+  uint8_t payload[8];
+  block.memory.read(desc.out_addr + desc.tbs / 8 - 4, payload, 8);
+  check(payload[3] == 0 && payload[4] == 0 && payload[5] == 0, "payload bytes written, nothing after them");
+
   std::printf("%d passed, %d failed\n", passes, failures);
   return failures == 0 ? 0 : 1;
 }

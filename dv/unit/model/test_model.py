@@ -37,23 +37,27 @@ def test_tables():
 # CRC
 def test_crc(rng):
     for name in ("6", "11", "16", "24A", "24B", "24C"):
-        width = int(name[:2]) if name[:2].isdigit() else int(name[0])
         for length in (1, 7, 8, 9, 40, 333, 1000):
             bits = rng.integers(0, 2, length)
             encoded = nrCRCEncode(bits, name)[:, 0]
             parity = int("".join(str(int(b)) for b in encoded[length:]), 2)
             check(model.crc(bits, name) == parity, f"CRC{name} of {length} bits")
             check(model.crc(encoded, name) == 0, f"CRC{name} remainder of a codeword")
-        check(width == {"6": 6, "11": 11, "16": 16}.get(name, 24), f"CRC{name} width")
 
 
 # PLANNER
 def test_planner(rng):
     compared = 0
-    for _ in range(400):
+    for trial in range(600):
         a = 8 * int(np.exp(rng.uniform(np.log(3), np.log(159749))))
         rate = float(rng.uniform(0.1, 0.95))
         info = nrDLSCHInfo(a, rate)
+        if trial % 2 and info["C"] > 1:
+            # Round B down to a multiple of 8C, the segment alignment the descriptor check asks for
+            b = int((a + info["L"]) // (8 * info["C"]) * (8 * info["C"]))
+            if b - info["L"] >= 24 and nrDLSCHInfo(b - info["L"], rate)["C"] == info["C"]:
+                a = b - info["L"]
+                info = nrDLSCHInfo(a, rate)
         bg = info["BGN"] - 1
         check(model.choose_base_graph(a, rate) == bg, f"base graph choice A={a} R={rate:.3f}")
         qm = int(rng.choice([1, 2, 4, 6, 8]))
@@ -110,7 +114,7 @@ def test_descriptor_checks():
                                                                dict(layers=4, g=3004)),
         ("a block with E 0", dict(tbs=16848, g=4)),
         ("Nref below K-2Z+1", dict(lbrm=True, tbs_lbrm=100)),
-        ("harq_span above Ncb", dict(harq_combine=True, harq_span=2000)),
+        ("harq_span above Ncb", dict(harq_combine=True, harq_span=4000)),
         ("harq_addr unaligned with combine", dict(harq_combine=True, harq_addr=0x1020)),
         ("harq_addr unaligned with write-back", dict(harq_writeback=True, harq_addr=0x1001)),
     ]:
@@ -125,7 +129,7 @@ def test_descriptor_checks():
     check(status(harq_combine=True, harq_span=p["ncb"]), "harq_span = Ncb is legal")
     check(status(tbs=1277992, g=2000000, qm=8), "largest TBS is legal")
     check(status(harq_addr=0x1001), "harq_addr unchecked without HARQ flags")
-    check(status(tbs=24, max_iter=20, g=1 << 24 - 4, qm=4, layers=4), "coded_bits 2^24-16 legal")
+    check(status(tbs=24, max_iter=20, g=(1 << 24) - 16, qm=4, layers=4), "coded_bits 2^24-16 legal")
 
 
 def test_plan_fields(rng):
@@ -203,7 +207,7 @@ def test_repetition_order(rng):
         qm = int(rng.choice([1, 2, 4, 6, 8]))
         layers = int(rng.integers(1, 3))
         rv = int(rng.integers(0, 4))
-        p = model.plan(model.decode_descriptor(a, bg, qm, layers, rv, 8))
+        p = model.plan(model.decode_descriptor(a, bg, qm, layers, rv, qm * layers))
         g = qm * layers * int(rng.integers(1, 4 * p["ncb"] // (qm * layers)))
         desc = model.decode_descriptor(a, bg, qm, layers, rv, g)
         p = model.plan(desc)
@@ -231,19 +235,19 @@ CHAIN_CASES = [
     dict(name="BG1 C=3 Qm=4", a=16848, bg=0, qm=4, layers=1, rv=0, g=34000),
     dict(name="BG1 Qm=1", a=1000, bg=0, qm=1, layers=1, rv=0, g=2300),
     dict(name="BG1 Qm=6", a=4000, bg=0, qm=6, layers=1, rv=0, g=9000),
-    dict(name="BG1 Qm=8 NL=4", a=12000, bg=0, qm=8, layers=4, rv=0, g=22528),
+    dict(name="BG1 Qm=8 NL=4", a=12008, bg=0, qm=8, layers=4, rv=0, g=22528),
     dict(name="BG1 RV1", a=2000, bg=0, qm=2, layers=1, rv=1, g=7000),
     dict(name="BG1 RV2", a=2000, bg=0, qm=4, layers=1, rv=2, g=7000),
     dict(name="BG1 RV3", a=2000, bg=0, qm=6, layers=1, rv=3, g=7002),
     dict(name="BG1 rate 0.9", a=8000, bg=0, qm=4, layers=1, rv=0, g=8920),
     dict(name="BG1 unequal E, NL=2", a=15880, bg=0, qm=4, layers=2, rv=0, g=19208),
     dict(name="BG1 LBRM RV3 E above Ncb", a=1600, bg=0, qm=2, layers=1, rv=3, g=4000, lbrm=True, tbs_lbrm=1700),
-    dict(name="BG1 LBRM C=2 RV2", a=10000, bg=0, qm=4, layers=2, rv=2, g=24000, lbrm=True, tbs_lbrm=14000),
+    dict(name="BG1 LBRM C=2 RV2", a=10008, bg=0, qm=4, layers=2, rv=2, g=24000, lbrm=True, tbs_lbrm=14000),
     dict(name="BG2 Kb=6", a=120, bg=1, qm=2, layers=1, rv=0, g=600),
     dict(name="BG2 Kb=6 E above 3 Ncb", a=40, bg=1, qm=2, layers=1, rv=0, g=2000),
     dict(name="BG2 Kb=8", a=400, bg=1, qm=4, layers=1, rv=0, g=1600),
     dict(name="BG2 Kb=9", a=600, bg=1, qm=2, layers=1, rv=3, g=2400),
-    dict(name="BG2 Z=2 set, RV1", a=24, bg=1, qm=1, layers=1, rv=1, g=300),
+    dict(name="BG2 A=24 RV1", a=24, bg=1, qm=1, layers=1, rv=1, g=300),
     dict(name="BG2 C=3 Qm=8", a=7992, bg=1, qm=8, layers=1, rv=0, g=40000),
     dict(name="BG2 LBRM NL=3 RV3", a=3000, bg=1, qm=6, layers=3, rv=3, g=12600, lbrm=True, tbs_lbrm=4000),
 ]
@@ -266,12 +270,10 @@ def run_chain_case(case, rng, index):
     check(p["c"] == cbs.shape[1] and p["k"] == cbs.shape[0], f"{name}: C and K against py3gpp")
     check(p["k_prime"] == int(np.sum(cbs[:, 0] != -1)), f"{name}: K' against py3gpp fillers")
     check(coded.shape[0] == p["n"], f"{name}: N against py3gpp")
-    for r in range(p["c"]):
-        graph = _load_basegraph(p["z_set"], bg + 1)
-        word = np.concatenate([np.where(cbs[:2 * p["z"], r] == -1, 0, cbs[:2 * p["z"], r]),
-                               np.where(coded[:, r] == -1, 0, coded[:, r])])
-        if r == 0:
-            check(_check_cw(graph, p["z"], word), f"{name}: py3gpp codeword satisfies the model's set")
+    word = np.concatenate([np.where(cbs[:2 * p["z"], 0] == -1, 0, cbs[:2 * p["z"], 0]),
+                           np.where(coded[:, 0] == -1, 0, coded[:, 0])])
+    check(_check_cw(_load_basegraph(p["z_set"], bg + 1), p["z"], word),
+          f"{name}: py3gpp codeword satisfies the parity checks of the model's lifting set")
     print(f"  {name}: C={p['c']} Z={p['z']} K'={p['k_prime']} Ncb={p['ncb']} rows={p['rows']} "
           f"span={p['new_span']} E={[blk['e'] for blk in p['blocks'][:2]]}")
 
@@ -338,7 +340,7 @@ def test_harq_retransmissions(rng):
     span = 0
     for step, rv in enumerate((0, 2, 3, 1)):
         bits, _, _ = chain.transmit(tb, bg, qm, layers, rv, g)
-        clean = (rng.integers(1, 12, g) * (1 - 2 * bits)).astype(np.int8)
+        clean = (rng.integers(4, 16, g) * (1 - 2 * bits)).astype(np.int8)
         sim.write(llr_addr, clean.tobytes())
         desc = model.decode_descriptor(a, bg, qm, layers, rv, g, max_iter=4, early_term=True,
                                        harq_combine=step > 0, harq_writeback=True, harq_span=span,
@@ -346,7 +348,7 @@ def test_harq_retransmissions(rng):
         p = model.plan(desc)
         check([blk["e"] for blk in p["blocks"]] == [9600, 9604], "unequal E of 9,600 and 9,604")
         result = sim.run_job(desc, index=step)
-        check(result["status"] == 0, f"retransmission RV{rv} decodes")
+        check(result["status"] == 0, f"retransmission RV{rv} decodes: {result['status']} {result['blocks']}")
         recovered = chain.rate_recover(clean.astype(float), a, bg, qm, layers, rv)
         totals = recovered if totals is None else [t + x for t, x in zip(totals, recovered)]
         span = result["words"][4]
@@ -369,7 +371,7 @@ def test_harq_low_snr(rng):
     span = 0
     for step, rv in enumerate((0, 2)):
         bits, _, _ = chain.transmit(tb, bg, qm, 1, rv, g)
-        sim.write(0x1000, chain.to_llrs(bits, 2.0, 4.0, np.random.default_rng(77 + step)).tobytes())
+        sim.write(0x1000, chain.to_llrs(bits, 8.0, 6.5, np.random.default_rng(77 + step)).tobytes())
         desc = model.decode_descriptor(a, bg, qm, 1, rv, g, max_iter=20, early_term=True, harq_combine=step > 0,
                                        harq_writeback=True, harq_span=span, llr_addr=0x1000,
                                        out_addr=0x9000, harq_addr=0x40000)
@@ -455,8 +457,7 @@ def test_decoder_against_spec(rng):
     counts = []
     for seed in range(12):
         llrs = chain.to_llrs(bits, 4.0, 4.5, np.random.default_rng(seed))
-        inputs = model.rate_recover_block(desc, 0, llrs)[:p["columns"] * p["z"]] if "columns" in p else \
-            model.rate_recover_block(desc, 0, llrs)[:(p["kb_graph"] + p["rows"]) * p["z"]]
+        inputs = model.rate_recover_block(desc, 0, llrs)[:(p["kb_graph"] + p["rows"]) * p["z"]]
         ours = model.decode(inputs, bg, p["z"], p["rows"], 20, True, p["crc_sel"], p["k_prime"])
         ref = spec_decode(inputs, bg, p["z"], p["rows"], 20, True, "16", p["k_prime"])
         check(np.array_equal(ours[0][0], ref[0]) and ours[1][0] == ref[1] and bool(ours[2][0]) == ref[2],

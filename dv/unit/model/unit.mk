@@ -16,10 +16,11 @@ SFEC_MODEL_LIB := $(abspath $(MODEL_BUILD)/libsfec_model.a)
 SFEC_MODEL_SO := $(abspath $(MODEL_BUILD)/libsfec_model.so)
 
 TESTS += test-model
+BUILDS += $(SFEC_MODEL_LIB) $(SFEC_MODEL_SO) $(MODEL_BUILD)/model_checks
 
-.PHONY: model test-model bler
+.PHONY: model-lib test-model bler
 
-model: $(SFEC_MODEL_LIB) $(SFEC_MODEL_SO)
+model-lib: $(SFEC_MODEL_LIB) $(SFEC_MODEL_SO)
 
 $(MODEL_BUILD)/obj/%.o: $(MODEL_DIR)/%.cpp $(MODEL_DIR)/sfec_model.h
 	@test -n "$(MODEL_BG_DIR)" || { echo "model: py3gpp is not installed for $(PYTHON)"; exit 1; }
