@@ -53,6 +53,7 @@ module sfec_harq
   // MEMORY EVENTS
   logic                     read_error_valid;
   job_tag_t                 read_error_job;
+  logic                     reads_done_valid;
   logic                     burst_issue_valid;
   job_tag_t                 burst_issue_job;
   logic                     run_done_valid;
@@ -119,7 +120,8 @@ module sfec_harq
       .beat_ready      (stored_ready),
       .beat_data       (stored_data),
       .read_error_valid(read_error_valid),
-      .read_error_job  (read_error_job)
+      .read_error_job  (read_error_job),
+      .reads_done_valid(reads_done_valid)
   );
 
   sfec_harq_writer u_writer (
@@ -131,6 +133,7 @@ module sfec_harq
       .beat_valid       (pack_valid),
       .beat_ready       (pack_ready),
       .beat_data        (pack_data),
+      .reads_done_valid (reads_done_valid),
       .job_error        (job_error),
       .harq_wr          (harq_wr),
       .burst_issue_valid(burst_issue_valid),

@@ -7,9 +7,10 @@ module sfec_harq_chk
     input logic                           llr_in_valid,
     input logic                           llr_in_ready,
     input logic                           llr_in_sop,
-    input job_tag_t                       llr_in_job,
-    input logic                           llr_in_first,
-    input logic                           llr_in_combine,
+    // Only the HARQ fields of the input command are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cb_cmd_t                        llr_in_cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                           llr_out_valid,
     input logic                           llr_out_ready,
     input logic                           llr_out_sop,
@@ -26,6 +27,8 @@ module sfec_harq_chk
     input logic                           rd_rsp_ready,
     input logic                           rd_rsp_last,
     input logic                           read_buffer_ready,
+    input logic                           reads_done_valid,
+    input logic                           reads_done_full,
     input logic                           aw_valid,
     input logic                           aw_ready,
     input beat_addr_t                     aw_addr,
@@ -247,7 +250,7 @@ module sfec_harq_chk
   job_tag_t               out_job;
   logic                   out_last;
 
-  assign in_first = llr_in_valid && llr_in_ready && llr_in_sop && llr_in_first;
+  assign in_first = llr_in_valid && llr_in_ready && llr_in_sop && llr_in_cmd.first;
   assign out_end  = llr_out_valid && llr_out_ready && llr_out_eop;
   assign out_job  = llr_out_sop ? llr_out_cmd.job : out_job_q;
   assign out_last = llr_out_sop ? llr_out_cmd.last : out_last_q;
@@ -266,7 +269,7 @@ module sfec_harq_chk
       done_q     <= '0;
     end else begin
       for (int unsigned job = 0; job < NumJobs; job++) begin
-        if (in_first && (llr_in_job == job_tag_t'(job))) begin
+        if (in_first && (llr_in_cmd.job == job_tag_t'(job))) begin
           job_open_q[job] <= 1'b1;
           last_out_q[job] <= 1'b0;
           done_q[job]     <= 1'b0;
@@ -321,9 +324,107 @@ module sfec_harq_chk
   // A combining block starts only when no write of its job awaits a response
   a_block_after_job_writes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      llr_in_valid && llr_in_ready && llr_in_sop && llr_in_combine |->
-      (job_writes_q[llr_in_job] == '0))
+      llr_in_valid && llr_in_ready && llr_in_sop && llr_in_cmd.harq_combine |->
+      (job_writes_q[llr_in_cmd.job] == '0))
   else $error("combining block started with writes of its job outstanding");
+
+  a_tag_free_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_first |-> (job_writes_q[llr_in_cmd.job] == '0))
+  else $error("job tag reused while its HARQ writes are outstanding");
+
+  // READS AFTER WRITES
+  // A read belongs to the latest combining block whose stored beats hold it. No read is
+  // accepted while a write of that block's job, or of any job whose HARQ region overlaps
+  // the job's region, is outstanding, counting a burst on AW in the same cycle.
+  typedef struct packed {
+    beat_addr_t start;
+    beat_addr_t finish;
+  } region_t;
+
+  region_t                                 job_region_q       [NumJobs];
+  region_t                                 read_range_q       [NumJobs];
+  int unsigned                             read_order_q       [NumJobs];
+  logic                      [NumJobs-1:0] read_range_valid_q;
+  int unsigned                             order_q;
+  logic                                    in_sop;
+  logic                                    in_reads;
+  region_t                                 in_region;
+  region_t                                 in_range;
+  sfec_harq_pkg::run_beats_t               in_beats;
+  logic                      [NumJobs-1:0] writing;
+  logic                                    reader_found;
+  job_tag_t                                reader_job;
+  logic                                    read_conflict;
+
+  assign in_sop = llr_in_valid && llr_in_ready && llr_in_sop;
+  assign in_range.start = llr_in_cmd.harq_addr[AddrWidth-1:BeatBytesLog2];
+  assign in_beats = sfec_harq_pkg::span_beats(llr_in_cmd.stored_span);
+  assign in_range.finish = in_range.start + BeatAddrWidth'(in_beats);
+  assign in_region.start = in_range.start;
+  assign in_region.finish = llr_in_cmd.harq_region_end[AddrWidth-1:BeatBytesLog2];
+  assign in_reads = llr_in_cmd.harq_combine && !llr_in_cmd.skip && (in_beats != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_range_valid_q <= '0;
+      order_q <= 0;
+    end else if (in_sop) begin
+      if (in_reads) begin
+        read_range_valid_q[llr_in_cmd.job] <= 1'b1;
+        order_q <= order_q + 1;
+      end else if (llr_in_cmd.first) begin
+        read_range_valid_q[llr_in_cmd.job] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_sop && llr_in_cmd.first) begin
+      job_region_q[llr_in_cmd.job] <= in_region;
+    end
+    if (in_sop && in_reads) begin
+      read_range_q[llr_in_cmd.job] <= in_range;
+      read_order_q[llr_in_cmd.job] <= order_q;
+    end
+  end
+
+  always_comb begin
+    int unsigned latest;
+    reader_found = 1'b0;
+    reader_job = '0;
+    latest = 0;
+    for (int unsigned job = 0; job < NumJobs; job++) begin
+      if (read_range_valid_q[job] && (read_range_q[job].start <= rd_req_addr) &&
+          (read_last < read_range_q[job].finish) &&
+          (!reader_found || (read_order_q[job] > latest))) begin
+        reader_found = 1'b1;
+        reader_job = job_tag_t'(job);
+        latest = read_order_q[job];
+      end
+    end
+    read_conflict = 1'b0;
+    for (int unsigned job = 0; job < NumJobs; job++) begin
+      writing[job] = (job_writes_q[job] != '0) ||
+          (aw_fire && (job_tag_t'(aw_tag) == job_tag_t'(job)));
+      if (writing[job] && (job_region_q[job].start < job_region_q[reader_job].finish) &&
+          (job_region_q[reader_job].start < job_region_q[job].finish)) begin
+        read_conflict = 1'b1;
+      end
+    end
+  end
+
+  a_read_in_block :
+  assert property (@(posedge clk) disable iff (!rst_n) read_fire |-> reader_found)
+  else $error("HARQ read outside the stored beats of every combining block");
+
+  a_read_after_writes :
+  assert property (@(posedge clk) disable iff (!rst_n) read_fire |-> !read_conflict)
+  else $error("HARQ read while a write of its job or an overlapping job is outstanding");
+
+  a_reads_done_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) reads_done_valid |-> !reads_done_full)
+  else $error("HARQ writer lost count of the blocks whose reads are out");
 
   a_done_after_writes :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -338,9 +439,7 @@ bind sfec_harq sfec_harq_chk u_harq_chk (
     .llr_in_valid     (llr_in.valid),
     .llr_in_ready     (llr_in.ready),
     .llr_in_sop       (llr_in.sop),
-    .llr_in_job       (llr_in.cmd.job),
-    .llr_in_first     (llr_in.cmd.first),
-    .llr_in_combine   (llr_in.cmd.harq_combine),
+    .llr_in_cmd       (llr_in.cmd),
     .llr_out_valid    (llr_out.valid),
     .llr_out_ready    (llr_out.ready),
     .llr_out_sop      (llr_out.sop),
@@ -357,6 +456,8 @@ bind sfec_harq sfec_harq_chk u_harq_chk (
     .rd_rsp_ready     (harq_rd.rsp_ready),
     .rd_rsp_last      (harq_rd.rsp_last),
     .read_buffer_ready(u_reader.fifo_ready),
+    .reads_done_valid (u_reader.reads_done_valid),
+    .reads_done_full  (&u_writer.reads_done_q),
     .aw_valid         (harq_wr.aw_valid),
     .aw_ready         (harq_wr.aw_ready),
     .aw_addr          (harq_wr.aw_addr),

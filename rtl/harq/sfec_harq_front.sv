@@ -7,7 +7,7 @@ module sfec_harq_front
     input logic            rst_n,
           sfec_llr_if.sink llr_in,
 
-    // Interlock and poison state
+    // INTERLOCK AND POISON STATE
     output job_tag_t                 query_job,
     output beat_addr_t               query_start,
     output beat_addr_t               query_end,
@@ -17,7 +17,7 @@ module sfec_harq_front
     input  logic       [NumJobs-1:0] job_writes_busy,
     input  logic       [NumJobs-1:0] job_read_error,
 
-    // Block set-up
+    // BLOCK SET-UP
     output logic      block_valid,
     output job_tag_t  block_job,
     output logic      block_first,
@@ -32,7 +32,7 @@ module sfec_harq_front
     input  logic      read_run_ready,
     output harq_run_t read_run,
 
-    // Planned beats
+    // PLANNED BEATS
     output logic       plan_valid,
     input  logic       plan_ready,
     output harq_plan_t plan
@@ -47,6 +47,7 @@ module sfec_harq_front
   typedef logic signed [PositionWidth-1:0] position_t;
 
   localparam lane_count_t FullGroup = lane_count_t'(GroupLanes);
+  localparam int unsigned GroupLanesLog2 = $clog2(GroupLanes);
   localparam logic [ColumnWidth-1:0] FirstDataColumn = 2;
 
   // Lanes of a beat that lie below a bound, given the room left up to it
@@ -161,9 +162,14 @@ module sfec_harq_front
   assign alloc_combine = combine_request;
 
   assign write_run_valid = go && write_q;
-  assign write_run = '{addr: query_start, beats: write_beats_q, job: cmd.job};
+  assign write_run = '{
+          addr: query_start,
+          beats: write_beats_q,
+          job: cmd.job,
+          paired: combine_q
+      };
   assign read_run_valid = go && combine_q;
-  assign read_run = '{addr: query_start, beats: read_beats_q, job: cmd.job};
+  assign read_run = '{addr: query_start, beats: read_beats_q, job: cmd.job, paired: write_q};
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -205,7 +211,7 @@ module sfec_harq_front
   harq_plan_t  next_plan;
 
   assign data_column = (llr_in.column >= FirstDataColumn);
-  assign group_base = position_t'({llr_in.group, 5'b0});
+  assign group_base = position_t'({llr_in.group, {GroupLanesLog2{1'b0}}});
   assign column_pos = (llr_in.group != '0) ? column_pos_q :
       (llr_in.column == FirstDataColumn) ? position_t'(0) : next_column_pos_q;
   assign position = column_pos + group_base;

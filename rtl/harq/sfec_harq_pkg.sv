@@ -4,7 +4,11 @@ package sfec_harq_pkg;
 
   // BUFFERS AND LIMITS
   localparam int unsigned ReadBufferBeats = 128;
-  localparam int unsigned WriteBufferBeats = 64;
+  // A combining block's write-back is held until its last read is issued, and with the
+  // 128-beat read credit a 297-beat block gets there only after up to 167 write-back beats
+  // are packed here (the DMA's 16 HARQ slots of 16 beats carry all 128 reads in flight).
+  // That takes two rows of 128-word macros, so all 256 words are used.
+  localparam int unsigned WriteBufferBeats = 256;
   localparam int unsigned MaxWriteBursts = 32;
   localparam int unsigned WriteRunSlots = 4;
   localparam int unsigned PoisonEntries = 8;
@@ -26,6 +30,7 @@ package sfec_harq_pkg;
     beat_addr_t addr;
     run_beats_t beats;
     job_tag_t   job;
+    logic       paired;  // the block both reads and writes back
   } harq_run_t;
 
   // One llr beat as it leaves the unit
@@ -38,7 +43,7 @@ package sfec_harq_pkg;
     llr_group_t             llr;
   } harq_beat_t;
 
-  // A beat with its lane plan; the block fields are meaningful on the sop beat
+  // A beat with its lane plan. The block fields are meaningful on the sop beat.
   typedef struct packed {
     harq_beat_t            beat;
     lane_count_t           combine_lanes;     // lanes below this add a stored value

@@ -13,7 +13,8 @@ module sfec_harq_reader
     input  logic                 beat_ready,
     output beat_t                beat_data,
     output logic                 read_error_valid,
-    output job_tag_t             read_error_job
+    output job_tag_t             read_error_job,
+    output logic                 reads_done_valid
 );
 
   localparam int unsigned CreditWidth = $clog2(ReadBufferBeats + 1);
@@ -24,9 +25,9 @@ module sfec_harq_reader
   logic                            burst_ready;
   beat_addr_t                      burst_addr;
   logic       [ BurstLenWidth-1:0] burst_len;
-  // A run's bursts need no end marker, and the credits keep the buffer from filling
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                            burst_last;
+  // The credits keep the buffer from filling
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                            fifo_ready;
   logic       [FifoCountWidth-1:0] fifo_count;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -35,6 +36,14 @@ module sfec_harq_reader
   logic                            room;
   logic                            request;
   job_tag_t                        job_q;
+  logic                            paired_q;
+  // Every accepted burst holds at least one credit, so the tag queue never overflows
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                            tag_ready;
+  logic       [   CreditWidth-1:0] tag_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                            tag_valid;
+  job_tag_t                        burst_job;
 
   // BURSTS
   sfec_burst_split u_split (
@@ -51,12 +60,14 @@ module sfec_harq_reader
       .out_last (burst_last)
   );
 
-  // Every read of a block belongs to the job of the last run taken
+  // Bursts being issued belong to the last run taken
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       job_q <= '0;
+      paired_q <= 1'b0;
     end else if (run_valid && run_ready) begin
       job_q <= run.job;
+      paired_q <= run.paired;
     end
   end
 
@@ -71,6 +82,9 @@ module sfec_harq_reader
   assign request = harq_rd.req_valid && harq_rd.req_ready;
   assign burst_ready = harq_rd.req_ready && room;
 
+  // The block's write-back may start once its last read is requested
+  assign reads_done_valid = request && burst_last && paired_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       reserved_q <= '0;
@@ -81,9 +95,26 @@ module sfec_harq_reader
   end
 
   // RESPONSES
+  // A run is taken while the previous run's data is still in flight, so each burst keeps
+  // its own job tag until its last beat returns.
+  sfec_fifo #(
+      .Width(JobTagWidth),
+      .Depth(ReadBufferBeats)
+  ) u_burst_jobs (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (request),
+      .in_ready (tag_ready),
+      .in_data  (job_q),
+      .out_valid(tag_valid),
+      .out_ready(harq_rd.rsp_valid && harq_rd.rsp_last),
+      .out_data (burst_job),
+      .count    (tag_count)
+  );
+
   assign harq_rd.rsp_ready = rst_n;
-  assign read_error_valid = harq_rd.rsp_valid && harq_rd.rsp_error;
-  assign read_error_job = job_q;
+  assign read_error_valid = harq_rd.rsp_valid && harq_rd.rsp_error && tag_valid;
+  assign read_error_job = burst_job;
 
   sfec_ram_fifo #(
       .Width(DataWidth),

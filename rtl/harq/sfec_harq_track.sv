@@ -6,7 +6,8 @@ module sfec_harq_track
     input logic clk,
     input logic rst_n,
 
-    // Region of the block waiting at the front, results one cycle later
+    // FRONT QUERY
+    // Results follow one cycle after the region of the waiting block
     input  job_tag_t                 query_job,
     input  beat_addr_t               query_start,
     input  beat_addr_t               query_end,
@@ -17,7 +18,7 @@ module sfec_harq_track
     output logic       [NumJobs-1:0] job_read_error,
     output logic       [NumJobs-1:0] job_error,
 
-    // Block set-up at the front
+    // BLOCK SET-UP
     input logic     block_valid,
     input job_tag_t block_job,
     input logic     block_first,
@@ -27,11 +28,11 @@ module sfec_harq_track
     input logic     alloc_combine,
     input logic     write_run_valid,
 
-    // Block end at the merge stage
+    // BLOCK END
     input logic     last_valid,
     input job_tag_t last_job,
 
-    // Memory traffic
+    // MEMORY TRAFFIC
     input logic     read_error_valid,
     input job_tag_t read_error_job,
     input logic     burst_issue_valid,

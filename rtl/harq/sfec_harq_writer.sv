@@ -11,6 +11,7 @@ module sfec_harq_writer
     input  logic                               beat_valid,
     output logic                               beat_ready,
     input  beat_t                              beat_data,
+    input  logic                               reads_done_valid,
     input  logic                 [NumJobs-1:0] job_error,
            sfec_dma_wr_if.client               harq_wr,
     output logic                               burst_issue_valid,
@@ -25,7 +26,9 @@ module sfec_harq_writer
   localparam int unsigned BufferCountWidth = $clog2(WriteBufferBeats + 4);
   localparam int unsigned RunCountWidth = $clog2(WriteRunSlots + 1);
   localparam int unsigned OutstandingWidth = $clog2(MaxWriteBursts + 1);
-  localparam int unsigned QueueCountWidth = $clog2(4 + 1);
+  localparam int unsigned TakenDepth = 4;
+  localparam int unsigned PairedCountWidth = $clog2(WriteRunSlots + 2);
+  localparam int unsigned QueueCountWidth = $clog2(TakenDepth + 1);
 
   typedef struct packed {
     logic [BurstLenWidth-1:0] len;
@@ -45,6 +48,10 @@ module sfec_harq_writer
   logic         [   BurstLenWidth-1:0] burst_len;
   logic                                burst_last;
   job_tag_t                            burst_job_q;
+  logic                                burst_paired_q;
+  logic         [PairedCountWidth-1:0] reads_done_q;  // paired blocks whose reads are all out
+  logic                                burst_open;
+  logic                                burst_startable;
   logic         [BufferCountWidth-1:0] unassigned_q;  // buffered beats not yet given to a burst
   logic                                complete;
   logic                                presented_q;
@@ -101,8 +108,25 @@ module sfec_harq_writer
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       burst_job_q <= '0;
+      burst_paired_q <= 1'b0;
     end else if (queued_valid && queued_ready) begin
       burst_job_q <= queued_run.job;
+      burst_paired_q <= queued_run.paired;
+    end
+  end
+
+  // READ ORDER
+  // A block that also combines presents no burst until the reader has requested all of its
+  // stored beats, so a job never reads while one of its writes is outstanding (later blocks
+  // wait at the front). Read and write runs come in block order, so a count pairs them.
+  assign burst_open = !burst_paired_q || (reads_done_q != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reads_done_q <= '0;
+    end else begin
+      reads_done_q <= reads_done_q + PairedCountWidth'(reads_done_valid) -
+          PairedCountWidth'(take && burst_last && burst_paired_q);
     end
   end
 
@@ -110,14 +134,15 @@ module sfec_harq_writer
   // A burst is offered only when all its beats are buffered. The drop decision for a
   // failed job is frozen once the burst is on the AW channel.
   assign complete = ({1'b0, unassigned_q} >= (BufferCountWidth + 1)'(burst_len) + 1'b1);
+  assign burst_startable = burst_valid && complete && burst_open && queue_in_ready;
   assign drop = job_error[burst_job_q] && !presented_q;
-  assign harq_wr.aw_valid = rst_n && burst_valid && complete && !drop && queue_in_ready &&
+  assign harq_wr.aw_valid = rst_n && burst_startable && !drop &&
       (outstanding_q != OutstandingWidth'(MaxWriteBursts));
   assign harq_wr.aw_addr = burst_addr;
   assign harq_wr.aw_len = burst_len;
   assign harq_wr.aw_tag = dma_tag_t'(burst_job_q);
   assign aw_fire = harq_wr.aw_valid && harq_wr.aw_ready;
-  assign take = aw_fire || (burst_valid && complete && drop && queue_in_ready);
+  assign take = aw_fire || (burst_startable && drop);
   assign burst_ready = take;
 
   always_ff @(posedge clk) begin
@@ -164,10 +189,10 @@ module sfec_harq_writer
   );
 
   // W BEATS
-  // Taken bursts are replayed in order; a dropped burst's beats leave the buffer unsent
+  // Taken bursts are replayed in order, and a dropped burst's beats leave the buffer unsent
   sfec_fifo #(
       .Width($bits(burst_entry_t)),
-      .Depth(4)
+      .Depth(TakenDepth)
   ) u_taken (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -41,6 +41,8 @@ module tb_harq;
   int wr_ready_pct = 70;
   int latency_min = 10;
   int latency_max = 60;
+  int response_min = 10;
+  int response_max = 60;
 
   // MEMORY
   beat_t memory[longint];
@@ -166,7 +168,7 @@ module tb_harq;
               response_t response;
               response.tag   = aw_queue[0].tag;
               response.error = aw_queue[0].error;
-              response.due   = cycle + longint'($urandom_range(latency_min, latency_max));
+              response.due   = cycle + longint'($urandom_range(response_min, response_max));
               response_queue.push_back(response);
               void'(aw_queue.pop_front());
               w_beat = 0;
@@ -250,6 +252,98 @@ module tb_harq;
   function automatic int stride_beats(int ncb);
     return (ncb * 6 + 511) / 512;
   endfunction
+
+  function automatic bit regions_overlap(job_t a, job_t b);
+    longint a_end = a.base + longint'(a.blocks * stride_beats(a.ncb));
+    longint b_end = b.base + longint'(b.blocks * stride_beats(b.ncb));
+    return (a.base < b_end) && (b.base < a_end);
+  endfunction
+
+  // READS AGAINST OUTSTANDING WRITES
+  // Reads are matched in order to the combining blocks driven. None may be accepted while a
+  // write of its job, or of a job whose region overlaps, is outstanding, counting an AW
+  // accepted in the same cycle.
+  typedef struct {
+    int     job;
+    int     block;
+    longint addr;
+    int     beats;
+  } read_block_t;
+
+  read_block_t read_blocks[$];
+  int read_offset = 0;
+  int tag_writes[NumJobs];
+  int job_of_tag[NumJobs];
+  int out_job = -1;
+  int out_block = -1;
+  int out_position = 0;
+  int packed_at_last_read = 0;  // largest write-back a block had packed at its last read
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (!rst_n) begin
+        read_blocks.delete();
+        read_offset = 0;
+        foreach (tag_writes[tag]) tag_writes[tag] = 0;
+      end else begin
+        if (wr.aw_valid && wr.aw_ready) tag_writes[job_tag_t'(wr.aw_tag)]++;
+        if (rd.req_valid && rd.req_ready) begin
+          longint addr;
+          int beats;
+          addr  = longint'(rd.req_addr);
+          beats = int'(rd.req_len) + 1;
+          if (read_blocks.size() == 0) begin
+            fail($sformatf("HARQ read of %h with no combining block waiting", addr));
+          end else begin
+            read_block_t block;
+            int reader_tag;
+            block = read_blocks[0];
+            reader_tag = block.job % NumJobs;
+            if (addr != block.addr + longint'(read_offset) ||
+                read_offset + beats > block.beats) begin
+              fail($sformatf(
+                   "job %0d block %0d: read of %0d beats at %h out of order",
+                   block.job,
+                   block.block,
+                   beats,
+                   addr
+                   ));
+            end
+            for (int tag = 0; tag < NumJobs; tag++) begin
+              if (tag_writes[tag] == 0) continue;
+              if (tag == reader_tag) begin
+                fail($sformatf(
+                     "job %0d block %0d: read while %0d of its writes are outstanding",
+                     block.job,
+                     block.block,
+                     tag_writes[tag]
+                     ));
+              end else if (regions_overlap(jobs[job_of_tag[tag]], jobs[block.job])) begin
+                fail($sformatf(
+                     "job %0d block %0d: read while job %0d writes an overlapping region",
+                     block.job,
+                     block.block,
+                     job_of_tag[tag]
+                     ));
+              end
+            end
+            read_offset += beats;
+            if (read_offset >= block.beats) begin
+              if (out_job == block.job && out_block == block.block) begin
+                int packed_beats;
+                packed_beats = (out_position * 6) / 512;
+                if (packed_beats > packed_at_last_read) packed_at_last_read = packed_beats;
+              end
+              void'(read_blocks.pop_front());
+              read_offset = 0;
+            end
+          end
+        end
+        if (wr.b_valid) tag_writes[job_tag_t'(wr.b_tag)]--;
+      end
+    end
+  end
 
   function automatic int columns_of(job_t job);
     int info = job.bg2 ? 10 : 22;
@@ -339,6 +433,14 @@ module tb_harq;
       cmd.new_span = NcbWidth'(job.new_span);
       cmd.harq_addr = addr_t'(block_base << 6);
       cmd.harq_region_end = addr_t'((job.base + longint'(job.blocks * stride)) << 6);
+      if (active_combine && job.stored_span > 0) begin
+        read_block_t reads;
+        reads.job   = index;
+        reads.block = block;
+        reads.addr  = block_base;
+        reads.beats = (job.stored_span * 6 + 511) / 512;
+        read_blocks.push_back(reads);
+      end
 
       for (int column = 0; column < columns; column++) begin
         for (int group = 0; group < groups; group++) begin
@@ -413,6 +515,19 @@ module tb_harq;
           expect_t expected;
           expected = expect_queue.pop_front();
           beats_out++;
+          begin
+            int z;
+            int end_lane;
+            z = jobs[expected.job].z;
+            end_lane = (int'(llr_out.group) + 1) * 32;
+            out_job = expected.job;
+            out_block = expected.block;
+            if (end_lane > z) end_lane = z;
+            out_position = (int'(llr_out.column) - 2) * z + end_lane;
+            if (out_position > jobs[expected.job].new_span) begin
+              out_position = jobs[expected.job].new_span;
+            end
+          end
           if (llr_out.sop != expected.sop || llr_out.eop != expected.eop) begin
             fail($sformatf(
                  "job %0d block %0d: framing sop %0d eop %0d expected %0d %0d column %0d group %0d",
@@ -448,7 +563,6 @@ module tb_harq;
   end
 
   // EVENTS
-  int job_of_tag[NumJobs];
   always @(negedge clk) begin
     if (rst_n && llr_in.valid && llr_in.ready && llr_in.sop && llr_in.cmd.first) begin
       job_of_tag[llr_in.cmd.job] = job_in_flight;
@@ -656,6 +770,42 @@ module tb_harq;
     if (checked < 100) fail($sformatf("only %0d write-back beats checked", checked));
   endtask
 
+  // A first transmission fills the buffers, then a retransmission of four blocks is timed
+  task automatic measure_combining(int span, longint base);
+    int     first;
+    job_t   job;
+    longint start_cycle;
+    longint start_beats;
+    longint expected_beats;
+    longint block_cycles;
+    out_ready_pct = 100;
+    in_valid_pct = 100;
+    rd_ready_pct = 100;
+    wr_ready_pct = 100;
+    latency_min = 200;
+    latency_max = 200;
+    response_min = 200;
+    response_max = 200;
+    first = jobs.size();
+    job = plain_job(0, 384, 4, base, span);
+    jobs.push_back(job);
+    run_job(first);
+    wait_idle(first);
+    job = again(job, span, 1);
+    jobs.push_back(job);
+    expected_beats = columns_of(job) * 12 * job.blocks;
+    start_cycle = cycle;
+    start_beats = beats_out;
+    run_job(first + 1);
+    while (beats_out - start_beats < expected_beats) @(posedge clk);
+    block_cycles = (cycle - start_cycle) / job.blocks;
+    $display("combining, %0d stored beats a block: %0d cycles a block for %0d llr beats",
+             stride_beats(span), block_cycles, columns_of(job) * 12);
+    wait_idle(first + 1);
+    check_jobs(first, first + 1);
+    check_memory();
+  endtask
+
   // SEQUENCE
   initial begin
     int sticky_seen;
@@ -708,6 +858,8 @@ module tb_harq;
       wr_ready_pct = 100;
       latency_min = 150;
       latency_max = 200;
+      response_min = 150;
+      response_max = 200;
       for (int block = 0; block < 6; block++) begin
         job_t job;
         job = plain_job(0, 384, 1, 64'h100000 + block * 512, 9600);
@@ -727,6 +879,40 @@ module tb_harq;
       check_memory();
     end
 
+    // Full circular buffers of 297 stored beats, long reads and slow responses
+    begin
+      int   first;
+      job_t job;
+      out_ready_pct = 80;
+      in_valid_pct = 85;
+      rd_ready_pct = 70;
+      wr_ready_pct = 70;
+      latency_min = 250;
+      latency_max = 320;
+      response_min = 400;
+      response_max = 600;
+      packed_at_last_read = 0;
+      first = jobs.size();
+      job = plain_job(0, 384, 2, 64'h400000, 66 * 384);
+      jobs.push_back(job);
+      job = again(job, 66 * 384, 1);
+      jobs.push_back(job);
+      jobs.push_back(again(job, 66 * 384, 1));
+      for (int index = first; index < jobs.size(); index++) run_job(index);
+      wait_idle(jobs.size() - 1);
+      check_jobs(first, jobs.size() - 1);
+      check_memory();
+      $display("297-beat blocks: %0d write-back beats packed before a block's last read",
+               packed_at_last_read);
+      if (packed_at_last_read < 160) begin
+        fail("the write-back never had to wait long for the reads of its block");
+      end
+    end
+
+    // Cycles a combining block takes, read latency and responses of 200 cycles
+    measure_combining(9600, 64'h500000);
+    measure_combining(66 * 384, 64'h600000);
+
     // Reset in mid-traffic, then a job whose first beat meets the first cycle after reset
     begin
       int killed;
@@ -736,6 +922,8 @@ module tb_harq;
       wr_ready_pct = 70;
       latency_min = 10;
       latency_max = 60;
+      response_min = 10;
+      response_max = 60;
       killed = jobs.size();
       jobs.push_back(plain_job(0, 384, 2, region, 9600));
       fork
