@@ -185,7 +185,6 @@ void AxiMemory::sample() {
     burst.data = mem_.bytes(burst.address, 64ull * burst.beats);
     if (burst.resp)
       for (auto& byte : burst.data) byte = uint8_t(sim_.rng());
-    if (on_read_issue) on_read_issue(burst.id, burst.address, burst.beats);
     reads++;
     read_queues_[burst.id].push_back(std::move(burst));
   }
@@ -227,7 +226,6 @@ void AxiMemory::sample() {
       for (int beat = 0; beat < burst.beats; beat++)
         for (int k = 0; k < 64; k++)
           if (burst.strobe[beat] >> k & 1) mem_.write(burst.address + 64ull * beat + k, burst.data[beat][k]);
-      if (on_write_applied) on_write_applied(burst.id, burst.address, burst.beats);
     }
     if (on_write_done) on_write_done(burst.id, burst.address, burst.beats, burst.resp);
   }

@@ -10,6 +10,7 @@ void AxiMonitor::reset() {
   w_counts_.clear();
   w_beats_ = 0;
   harq_writes_.clear();
+  block_epoch_.clear();
   aw_order_.clear();
   ar_valid_before_ = false;
 }
@@ -34,32 +35,46 @@ void AxiMonitor::check_request(const char* name, const Channel& held, uint64_t a
 }
 
 // HARQ READ-AFTER-WRITE INTERLOCK
+// A block's read starts at its stride base. From then on the block's own write-back may
+// trail its later reads, so only writes issued before that first read, or writes to any
+// other stride of an overlapping region, make a read illegal.
 void AxiMonitor::check_harq_read(uint64_t address, uint32_t len) {
   Range read{address, address + 64ull * (len + 1)};
-  std::vector<std::pair<int, Range>> touched;
+  std::vector<std::pair<int, HarqRegion>> touched;
   for (auto& [owner, region] : harq_regions)
-    if (region.overlaps(read.lo, read.hi)) touched.emplace_back(owner, region);
+    if (region.range.overlaps(read.lo, read.hi)) touched.emplace_back(owner, region);
   if (touched.empty())
     sim_.fail("HARQ read at 0x%010llx..0x%010llx lies in no posted job's HARQ region", (unsigned long long)read.lo,
               (unsigned long long)read.hi);
   harq_reads_checked++;
   if (!harq_writes_.empty()) harq_reads_while_writing++;
-  auto check = [&](const Range& write, const char* state) {
+
+  const HarqRegion& home = touched.front().second;
+  uint64_t base = home.range.lo + (address - home.range.lo) / home.stride * home.stride;
+  Range block{base, base + home.stride};
+  bool first = address == base;
+  if (first) block_epoch_[base] = aw_sequence_;
+  uint64_t epoch = block_epoch_.count(base) ? block_epoch_[base] : 0;
+
+  auto check = [&](const Range& write, uint64_t sequence, const char* state) {
+    bool own_block = block.overlaps(write.lo, write.hi) && !first && sequence >= epoch;
+    if (own_block) return;
     for (auto& [owner, region] : touched)
-      if (region.overlaps(write.lo, write.hi))
+      if (region.range.overlaps(write.lo, write.hi))
         sim_.fail("HARQ read 0x%010llx..0x%010llx issued while a HARQ write 0x%010llx..0x%010llx to the region "
-                  "of job %d (0x%010llx..0x%010llx) is %s",
+                  "of job %d (0x%010llx..0x%010llx) is %s, and the write is not this block's own trailing write-back",
                   (unsigned long long)read.lo, (unsigned long long)read.hi, (unsigned long long)write.lo,
-                  (unsigned long long)write.hi, owner, (unsigned long long)region.lo, (unsigned long long)region.hi,
-                  state);
+                  (unsigned long long)write.hi, owner, (unsigned long long)region.range.lo,
+                  (unsigned long long)region.range.hi, state);
   };
-  for (auto& [write, issued] : harq_writes_) check(write, "awaiting its B response");
-  if (aw_.pending && aw_.id == 1) check(Range{aw_.address, aw_.address + 64ull * (aw_.len + 1)}, "on AW");
+  for (auto& [write, sequence] : harq_writes_) check(write, sequence, "awaiting its B response");
+  if (aw_.pending && aw_.id == 1) check(Range{aw_.address, aw_.address + 64ull * (aw_.len + 1)}, aw_sequence_, "on AW");
 }
 
 void AxiMonitor::sample() {
   auto* top = sim_.top.get();
   if (sim_.in_reset) {
+    if (!sim_.reset_settled()) return;
     if (top->m_axi_arvalid || top->m_axi_awvalid || top->m_axi_wvalid)
       sim_.fail("memory port VALID asserted while rst_n is low");
     return;
@@ -89,7 +104,7 @@ void AxiMonitor::sample() {
       Range range{top->m_axi_awaddr, top->m_axi_awaddr + 64ull * (top->m_axi_awlen + 1)};
       aw_lengths_.push_back(top->m_axi_awlen + 1);
       aw_order_.emplace_back(top->m_axi_awid, range);
-      if (top->m_axi_awid == 1) harq_writes_.emplace_back(range, sim_.cycle);
+      if (top->m_axi_awid == 1) harq_writes_.emplace_back(range, aw_sequence_++);
     }
   } else if (aw_.pending) {
     sim_.fail("AWVALID dropped before AWREADY");

@@ -39,7 +39,11 @@ Env::Env(int argc, char** argv, const std::string& test, uint64_t seed)
         if (!rings[r]->desc_ring().overlaps(address, address + 64ull * beats)) continue;
         for (Job* job : in_flight_[r]) {
           uint64_t slot = rings[r]->desc_slot(job->index);
-          if (slot >= address && slot < address + 64ull * beats) job->fetch_error = true;
+          if (slot >= address && slot < address + 64ull * beats) {
+            // The design never saw this descriptor, so its buffers are off limits from here on.
+            job->fetch_error = true;
+            revoke(*job, true);
+          }
         }
       }
       return;
@@ -168,8 +172,7 @@ Job& Env::job(const std::string& name) {
 // OWNERSHIP WINDOWS
 void Env::grant(Job& job) {
   RingDriver& ring = *rings[job.ring];
-  axi.windows.push_back({ring.cpl_ring().lo == 0 ? Range{} : Range{ring.cpl_slot(job.index), ring.cpl_slot(job.index) + 64}, 0,
-                         job.id});
+  axi.windows.push_back({{ring.cpl_slot(job.index), ring.cpl_slot(job.index) + 64}, 0, job.id});
   if (job.trap) {
     for (const char* key : {"llr_addr", "out_addr", "harq_addr"}) {
       uint64_t base = job.key(key) & ~uint64_t(kTrapSize - 1);
@@ -188,7 +191,7 @@ void Env::grant(Job& job) {
   uint64_t stride = 64ull * p.stride_beats;
   if (d.harq_combine || d.harq_writeback) {
     job.harq_region = {d.harq_addr, d.harq_addr + stride * p.c};
-    monitor.harq_regions[job.id] = job.harq_region;
+    monitor.harq_regions[job.id] = {job.harq_region, stride};
   }
   axi.read_windows.push_back({{d.llr_addr, d.llr_addr + d.coded_bits}, 1, job.id});
   if (d.harq_combine && job.expect_status != SFEC_STATUS_HARQ_DEP)
@@ -206,8 +209,8 @@ void Env::grant(Job& job) {
     }
 }
 
-void Env::revoke(Job& job) {
-  auto owned = [&](const WriteWindow& w) { return w.owner == job.id; };
+void Env::revoke(Job& job, bool keep_completion) {
+  auto owned = [&](const WriteWindow& w) { return w.owner == job.id && !(keep_completion && w.id == 0); };
   axi.windows.erase(std::remove_if(axi.windows.begin(), axi.windows.end(), owned), axi.windows.end());
   axi.read_windows.erase(std::remove_if(axi.read_windows.begin(), axi.read_windows.end(), owned),
                          axi.read_windows.end());
@@ -240,7 +243,6 @@ void Env::completion_write(int, uint64_t address, uint8_t resp, bool issue) {
     RingDriver& ring = *rings[r];
     if (!ring.cpl_ring().overlaps(address, address + 64)) continue;
     if (issue) {
-      if (halted[r]) sim.fail("ring %d wrote a completion record after a failed completion write", r);
       uint16_t index = cpl_issued_[r];
       if (address != ring.cpl_slot(index))
         sim.fail("ring %d completion record written to slot 0x%010llx, expected index %u at 0x%010llx", r,
@@ -252,6 +254,7 @@ void Env::completion_write(int, uint64_t address, uint8_t resp, bool issue) {
       ring.cpl_writes++;
     } else {
       halted[r] = true;
+      halt_cycle_[r] = sim.cycle;
       sim.note("completion write of ring %d at 0x%010llx failed; the ring must halt", r, (unsigned long long)address);
     }
     return;
@@ -273,7 +276,10 @@ void Env::service_all() {
   uint32_t mask = 0;
   for (int r = 0; r < 4; r++)
     if (!in_flight_[r].empty() && !halted[r]) mask |= 1u << r;
-  if (!mask) return;
+  if (!mask) {
+    sim.step();
+    return;
+  }
   if (use_irq) {
     uint64_t limit = sim.cycle + 3000;
     while (!(sim.top->irq & mask) && sim.cycle < limit) sim.step();
@@ -328,15 +334,6 @@ void Env::run(uint64_t timeout) {
   for (auto& job : jobs)
     if (!job->posted) list.push_back(job.get());
   run_jobs(list, timeout);
-}
-
-void Env::wait_done(Job& job, uint64_t timeout) {
-  uint64_t limit = sim.cycle + timeout;
-  while (!job.done) {
-    if (sim.cycle > limit) sim.fail("job %s did not complete within %llu cycles", job.name.c_str(), (unsigned long long)timeout);
-    for (auto& ring : rings) ring->doorbell();
-    service_all();
-  }
 }
 
 // COMPLETION CHECKS
@@ -412,7 +409,12 @@ void Env::check_decode(Job& job, const Completion& completion) {
 
   // Memory written by the job
   bool exact = status == SFEC_STATUS_OK || status == SFEC_STATUS_CRC_FAIL;
-  if (status == SFEC_STATUS_HARQ_DEP && !result.writes.empty()) sim.fail("job %s: the model writes for a HARQ_DEP job", name);
+  if (status == SFEC_STATUS_HARQ_DEP) {
+    if (!result.writes.empty()) sim.fail("job %s: the model writes for a HARQ_DEP job", name);
+    const auto& d = job.plan.desc;
+    compare(job, {d.out_addr, d.out_addr + d.tbs / 8}, "payload of a HARQ_DEP job");
+    compare(job, job.harq_region, "HARQ region of a HARQ_DEP job");
+  }
   for (auto& write : result.writes) {
     Range range{write.addr, write.addr + write.data.size()};
     bool harq_kind = write.kind == sfec::MemWrite::Kind::Harq;
@@ -429,7 +431,9 @@ void Env::check_decode(Job& job, const Completion& completion) {
     }
 
   // Payload against the transport block py3gpp encoded
-  if (status == SFEC_STATUS_OK && job.keys.count("tb_file")) {
+  // A failed decode can settle on the all-zero block, whose CRC is zero too, so only cases
+  // that assert a good channel are held to the transmitted block.
+  if (status == SFEC_STATUS_OK && job.expect_ok && job.keys.count("tb_file")) {
     std::ifstream in(case_dir + "/" + job.keys["tb_file"], std::ios::binary);
     std::vector<uint8_t> bits((std::istreambuf_iterator<char>(in)), std::istreambuf_iterator<char>());
     auto got = memory.bytes(job.plan.desc.out_addr, bits.size());
@@ -495,6 +499,8 @@ void Env::finish() {
                  (unsigned long long)a, memory.read(a), shadow.read(a));
   size_t done = 0;
   for (auto& job : jobs) done += job->done;
+  sim.note("%llu read bursts (%llu beats), %llu write bursts (%llu beats)", (unsigned long long)axi.reads,
+           (unsigned long long)axi.read_beats, (unsigned long long)axi.writes, (unsigned long long)axi.write_beats);
   sim.note("%zu jobs, %llu cycles, %llu bytes compared at completion, %llu at the end, %llu payloads equal to the "
            "transmitted block, %llu HARQ reads checked (%llu with HARQ writes outstanding)",
            done, (unsigned long long)sim.cycle, (unsigned long long)compared_bytes, (unsigned long long)deferred_bytes,

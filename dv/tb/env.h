@@ -53,7 +53,6 @@ class Env {
   void run(uint64_t timeout);
   void run_jobs(std::vector<Job*> list, uint64_t timeout);
   void service_all();
-  void wait_done(Job& job, uint64_t timeout);
   void drain(uint64_t timeout);
   void finish();
 
@@ -80,7 +79,7 @@ class Env {
 
  private:
   void grant(Job& job);
-  void revoke(Job& job);
+  void revoke(Job& job, bool keep_completion = false);
   void complete(int ring, const Completion& completion);
   void check_decode(Job& job, const Completion& completion);
   void compare(const Job& job, const Range& range, const char* what);
@@ -89,6 +88,7 @@ class Env {
 
   std::map<int, std::deque<Job*>> in_flight_;
   std::array<uint16_t, 4> cpl_issued_{};
+  std::array<uint64_t, 4> halt_cycle_{};
   std::vector<std::pair<int, Range>> deferred_;
 };
 

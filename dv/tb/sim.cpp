@@ -45,9 +45,11 @@ void Sim::wait_until(const std::function<bool()>& done, uint64_t timeout, const 
   }
 }
 
-void Sim::apply_reset(int cycles) {
+void Sim::apply_reset(int cycles, const std::function<void()>& during) {
   in_reset = true;
+  reset_start = cycle;
   for (Agent* agent : agents_) agent->reset();
+  if (during) during();
   run(cycles);
   in_reset = false;
   reset_end = cycle;
@@ -195,6 +197,7 @@ void AxiLite::drive() {
 void AxiLite::sample() {
   auto* top = sim_.top.get();
   if (sim_.in_reset) {
+    if (!sim_.reset_settled()) return;
     if (top->s_axil_awready || top->s_axil_wready || top->s_axil_arready)
       sim_.fail("AXI4-Lite ready asserted while rst_n is low");
     if (top->s_axil_bvalid || top->s_axil_rvalid) sim_.fail("AXI4-Lite response valid while rst_n is low");

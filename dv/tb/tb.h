@@ -31,7 +31,7 @@ class Sim {
   void step();
   void run(uint64_t cycles);
   void wait_until(const std::function<bool()>& done, uint64_t timeout, const char* what);
-  void apply_reset(int cycles);
+  void apply_reset(int cycles, const std::function<void()>& during = {});
   void add(Agent* agent) { agents_.push_back(agent); }
 
   [[noreturn]] void fail(const char* format, ...);
@@ -49,6 +49,9 @@ class Sim {
   uint64_t watchdog = 2'000'000;
   bool in_reset = true;
   uint64_t reset_end = 0;
+  uint64_t reset_start = 0;
+  // Synchronous reset: the cycle rst_n falls still shows the state from before it.
+  bool reset_settled() const { return in_reset && cycle > reset_start; }
   std::string test_name;
 
  private:
@@ -192,10 +195,8 @@ class AxiMemory : public Agent {
   std::vector<WriteWindow> windows;
   std::vector<WriteWindow> read_windows;
   std::function<void(const ErrorRule&, bool write, int id, uint64_t address, int beats)> on_error;
-  std::function<void(int id, uint64_t address, int beats)> on_read_issue;
   std::function<void(int id, uint64_t address, int beats)> on_write_issue;
   std::function<void(int id, uint64_t address, int beats, uint8_t resp)> on_write_done;
-  std::function<void(int id, uint64_t address, int beats)> on_write_applied;
 
   uint64_t reads = 0;
   uint64_t writes = 0;
@@ -233,8 +234,12 @@ class AxiMonitor : public Agent {
   void sample() override;
   void reset() override;
 
-  // Job HARQ regions, by owner, for the read-after-write interlock check.
-  std::map<int, Range> harq_regions;
+  // Job HARQ regions and block strides, by owner, for the read-after-write interlock check.
+  struct HarqRegion {
+    Range range;
+    uint64_t stride = 64;
+  };
+  std::map<int, HarqRegion> harq_regions;
   std::vector<int> read_ids{0, 1, 2};
   std::vector<int> write_ids{0, 1, 2};
   uint64_t harq_reads_checked = 0;
@@ -264,7 +269,9 @@ class AxiMonitor : public Agent {
   std::deque<uint32_t> aw_lengths_;
   std::deque<uint32_t> w_counts_;
   uint32_t w_beats_ = 0;
-  std::vector<std::pair<Range, uint64_t>> harq_writes_;  // range and AW cycle, awaiting B
+  std::vector<std::pair<Range, uint64_t>> harq_writes_;  // range and AW sequence number, awaiting B
+  uint64_t aw_sequence_ = 0;
+  std::map<uint64_t, uint64_t> block_epoch_;  // stride base to the AW sequence number at its first read
   std::deque<std::pair<int, Range>> aw_order_;
   bool ar_valid_before_ = false;
 };

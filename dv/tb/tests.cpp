@@ -107,26 +107,29 @@ void test_regs(Env& env) {
   for (uint32_t address : {SFEC_ID, SFEC_STATUS, SFEC_IRQ_STATUS, SFEC_ENGINE0_BUSY, SFEC_ENGINE1_BUSY,
                            SFEC_BLOCKS_DECODED}) {
     uint32_t before = regs.read(address);
-    uint8_t resp;
-    regs.write(address, ~before, 0xF, &resp);
+    regs.write(address, ~before, 0xF);
     if (regs.read(address) != before) sim.fail("read-only register 0x%03x changed to 0x%08x on a write", address, regs.last_rdata);
   }
   for (int r = 0; r < 4; r++)
     for (uint32_t offset : {SFEC_RING_STATUS, SFEC_RING_DESC_CONS, SFEC_RING_CPL_PROD}) {
-      uint8_t resp;
-      regs.write(ring_reg(r, offset), 0x1234, 0xF, &resp);
+      regs.write(ring_reg(r, offset), 0x1234);
       if (regs.read(ring_reg(r, offset)) != 0) sim.fail("ring %d read-only register 0x%02x changed on a write", r, offset);
     }
-  uint8_t ignored;
-  regs.write(SFEC_CYCLE_COUNT, 0xF0000000u, 0xF, &ignored);
+  regs.write(SFEC_CYCLE_COUNT, 0xF0000000u);
   if (regs.read(SFEC_CYCLE_COUNT) >= 0xF0000000u) sim.fail("CYCLE_COUNT took a written value");
 
   // Write-only registers answer OKAY
   for (uint32_t address : {SFEC_HARQ_CTRL, SFEC_PERF_CTRL, ring_reg(0, SFEC_RING_CMD), ring_reg(3, SFEC_RING_CMD)}) {
     uint8_t resp;
-    regs.read(address, &resp);
-    if (resp != 0) sim.fail("read of write-only register 0x%03x answered %d", address, resp);
+    uint32_t data = regs.read(address, &resp);
+    if (resp != 0 || data != 0) sim.fail("read of write-only register 0x%03x answered %d with 0x%08x", address, resp, data);
   }
+
+  // Address bits [1:0] are ignored
+  for (uint32_t offset = 1; offset < 4; offset++)
+    if (regs.read(SFEC_ID + offset) != SFEC_ID_VALUE) sim.fail("ID read at offset %u gives 0x%08x", offset, regs.last_rdata);
+  regs.write(SFEC_IRQ_ENABLE + 3, 0x9);
+  if (regs.read(SFEC_IRQ_ENABLE + 1) != 0x9) sim.fail("IRQ_ENABLE written at offset 3 reads 0x%x", regs.last_rdata);
 
   // Unmapped addresses
   uint32_t irq_enable = regs.read(SFEC_IRQ_ENABLE);
@@ -140,8 +143,8 @@ void test_regs(Env& env) {
   if (regs.read(SFEC_IRQ_ENABLE) != irq_enable) sim.fail("an unmapped write changed IRQ_ENABLE");
 
   // Cycle counter and its clear
-  uint32_t first = regs.read(SFEC_CYCLE_COUNT);
   uint64_t at = sim.cycle;
+  uint32_t first = regs.read(SFEC_CYCLE_COUNT);
   sim.run(100);
   uint32_t second = regs.read(SFEC_CYCLE_COUNT);
   uint64_t elapsed = sim.cycle - at;
@@ -251,14 +254,7 @@ void test_dr1(Env& env) {
   env.finish();
 }
 
-void test_packed_rows(Env& env) {
-  start(env);
-  env.set_memory_fast();
-  env.run(env.sim.watchdog);
-  env.finish();
-}
-
-void test_zsweep(Env& env) {
+void test_case_fast(Env& env) {
   start(env, 5);
   env.set_memory_fast();
   env.run(env.sim.watchdog);
@@ -382,9 +378,12 @@ void poison_flow(Env& env, bool write, int id, int skip) {
   Job& dependent = env.job("dep");
   expect(env, "bad", SFEC_STATUS_AXI_ERROR);
   expect(env, "dep", SFEC_STATUS_HARQ_DEP);
+  std::vector<Job*> before, after;
+  for (auto& job : env.jobs) (job->id < victim.id ? before : after).push_back(job.get());
+  env.run_jobs(before, env.sim.watchdog);
   Range range = id == 1 && !write ? llr_range(victim) : harq_range(victim);
   add_error(env, write, id, range, victim.id, int(victim.key("err_skip", skip)));
-  env.run(env.sim.watchdog);
+  env.run_jobs(after, env.sim.watchdog);
   require_hit(env);
   if (!dependent.done) env.sim.fail("dependent job never ran");
   env.finish();
@@ -402,9 +401,9 @@ void test_poison_sticky(Env& env) {
       add_error(env, true, 1, harq_range(*job), job->id);
     }
   expect(env, "dep", SFEC_STATUS_HARQ_DEP);
+  int split = env.job("clear").id;
   std::vector<Job*> before, after;
-  bool cleared = false;
-  for (auto& job : env.jobs) (job->name == "clear" || cleared ? (cleared = true, after) : before).push_back(job.get());
+  for (auto& job : env.jobs) (job->id < split ? before : after).push_back(job.get());
   env.run_jobs(before, env.sim.watchdog);
   if (!(env.regs.read(SFEC_STATUS) & SFEC_STATUS_POISON)) env.sim.fail("STATUS[4] is clear after nine poisoned regions");
   env.regs.write(SFEC_HARQ_CTRL, 1);
@@ -444,21 +443,36 @@ void test_err_cpl_write(Env& env) {
   RingDriver& ring = *env.rings[0];
   add_error(env, true, 0, {ring.cpl_slot(2), ring.cpl_slot(2) + 64}, -1);
   env.run_jobs(std::vector<Job*>(list.begin(), list.begin() + 2), 400000);
-  for (size_t i = 2; i < list.size() && ring.room(); i++) env.post(*list[i]);
+  size_t next = 2;
+  for (; next < 6; next++) env.post(*list[next]);
   ring.doorbell();
   env.sim.wait_until([&] { return env.halted[0]; }, 400000, "the failed completion write");
   env.sim.wait_until([&] { return env.regs.read(SFEC_STATUS) & 1; }, 2000, "STATUS[0] after the failed completion write");
   if (!(ring.reg(SFEC_RING_STATUS) & SFEC_RING_STATUS_ERROR)) env.sim.fail("RING_STATUS.error clear after the failed write");
+  env.sim.run(3);
   if (!(env.sim.top->irq & 1)) env.sim.fail("irq[0] low while ring 0 has its error bit set");
-  env.sim.run(30000);
-  if (ring.reg(SFEC_RING_CPL_PROD) != 2) env.sim.fail("CPL_PROD moved past the failed record to %u", env.regs.last_rdata);
 
-  // Recovery as the specification gives it
+  // CMD[1] clears the error bit but the ring stays halted
+  for (; next < list.size() && ring.room(); next++) env.post(*list[next]);
+  ring.doorbell();
+  ring.write_reg(SFEC_RING_CMD, SFEC_RING_CMD_CLEAR_ERR);
+  if ((env.regs.read(SFEC_STATUS) & 1) || (ring.reg(SFEC_RING_STATUS) & SFEC_RING_STATUS_ERROR))
+    env.sim.fail("error bit stays set after CMD[1]");
+  uint32_t fetched = ring.reg(SFEC_RING_DESC_CONS);
+  env.sim.run(20000);
+  if (ring.reg(SFEC_RING_DESC_CONS) != fetched) env.sim.fail("the halted ring fetched again after CMD[1] alone");
+  if (ring.reg(SFEC_RING_CPL_PROD) != 2) env.sim.fail("CPL_PROD moved past the failed record to %u", env.regs.last_rdata);
+  ring.consume(uint16_t(ring.completed() - ring.consumed()));
+  env.sim.run(3);
+  if (env.sim.top->irq & 1) env.sim.fail("irq[0] high with the error cleared and every completion consumed");
+
+  // Recovery: disable, wait for busy to clear, CMD[0], enable
   ring.write_reg(SFEC_RING_CTRL, 0x100);
   env.sim.wait_until([&] { return !(ring.reg(SFEC_RING_STATUS) & SFEC_RING_STATUS_BUSY); }, 50000,
                      "RING_STATUS.busy to clear on the halted, disabled ring");
-  ring.write_reg(SFEC_RING_CMD, SFEC_RING_CMD_RESET_IDX | SFEC_RING_CMD_CLEAR_ERR);
-  if (env.regs.read(SFEC_STATUS) & 1) env.sim.fail("STATUS[0] stays set after CMD[1]");
+  ring.write_reg(SFEC_RING_CMD, SFEC_RING_CMD_RESET_IDX);
+  for (uint32_t offset : {SFEC_RING_DESC_PROD, SFEC_RING_DESC_CONS, SFEC_RING_CPL_PROD, SFEC_RING_CPL_CONS})
+    if (ring.reg(offset) != 0) env.sim.fail("ring 0 index 0x%02x not zeroed by CMD[0] after the halt", offset);
   env.drain(50000);
   for (size_t i = 2; i < list.size(); i++)
     if (list[i]->posted)
@@ -466,8 +480,8 @@ void test_err_cpl_write(Env& env) {
   env.abandon_in_flight();
   std::vector<Job*> again;
   for (size_t i = 2; i < list.size(); i++) {
-    list[i]->done = true;
-    again.push_back(&repost_copy(env, *list[i]));
+    if (list[i]->posted) list[i]->done = true;
+    again.push_back(list[i]->posted ? &repost_copy(env, *list[i]) : list[i]);
   }
   ring.restart();
   ring.write_reg(SFEC_RING_CTRL, SFEC_RING_CTRL_ENABLE | SFEC_RING_CTRL_WEIGHT(1));
@@ -495,8 +509,9 @@ void test_reset_first_access(Env& env) {
   env.boot();
   for (int round = 0; round < 4; round++) {
     // A request held through reset must wait for it and then be served at once.
-    if (round & 1) env.regs.start_read(SFEC_ID);
-    env.sim.apply_reset(int(env.sim.uniform(1, 6)));
+    env.sim.apply_reset(int(env.sim.uniform(1, 6)), [&] {
+      if (round & 1) env.regs.start_read(SFEC_ID);
+    });
     env.regs.no_gaps_once = true;
     if (!(round & 1)) env.regs.start_read(SFEC_ID);
     env.sim.wait_until([&] { return !env.regs.busy(); }, 100, "the first access after reset");
@@ -519,7 +534,6 @@ void test_reset_first_access(Env& env) {
 void test_reset_mid(Env& env) {
   start(env);
   std::vector<Job*> list = all_jobs(env);
-  size_t half = list.size() / 2;
   for (int round = 0; round < 2; round++) {
     uint64_t when = env.sim.cycle + env.sim.uniform(3000, 9000);
     for (Job* job : list)
@@ -546,7 +560,6 @@ void test_reset_mid(Env& env) {
     env.abandon_in_flight();
     env.setup_rings(4);
     list = next;
-    (void)half;
   }
   env.run_jobs(list, env.sim.watchdog);
   env.finish();
@@ -565,6 +578,34 @@ void test_mix(Env& env, bool irq) {
   }
   env.doorbell_batch = 1 + uint32_t(env.sim.uniform(0, 4));
   env.run_jobs(list, env.sim.watchdog);
+  env.finish();
+}
+
+// Random jobs with SLVERR and DECERR on LLR reads, payload writes and descriptor fetches
+void test_mix_errors(Env& env) {
+  start(env, 3);
+  env.set_memory_hostile();
+  for (auto& job : env.jobs) {
+    if (job->trap || !env.sim.chance(0.25)) continue;
+    uint8_t resp = uint8_t(env.sim.uniform(2, 3));
+    if (env.sim.chance(0.5))
+      add_error(env, false, 1, llr_range(*job), job->id, int(env.sim.uniform(0, 1)), resp);
+    else
+      add_error(env, true, 2, out_range(*job), job->id, 0, resp);
+  }
+  uint16_t slot = uint16_t(env.sim.uniform(0, 7));
+  add_error(env, false, 0, {env.rings[0]->desc_slot(slot), env.rings[0]->desc_slot(slot) + 64}, -1, 1, 2);
+  std::vector<Job*> list;
+  size_t decode_jobs = env.jobs.size();
+  for (size_t i = 0; i < decode_jobs; i++) {
+    list.push_back(env.jobs[i].get());
+    if (env.sim.chance(0.2)) list.push_back(&env.add_unsupported(3, uint16_t(i)));
+  }
+  env.run_jobs(list, env.sim.watchdog);
+  int hits = 0;
+  for (auto& rule : env.axi.errors) hits += rule.hits;
+  if (hits < 3) env.sim.fail("only %d injected errors hit a transaction", hits);
+  env.sim.note("%d error responses injected", hits);
   env.finish();
 }
 
@@ -618,9 +659,9 @@ const std::vector<Entry> kTests = {
     {"dec-rv", test_case, 600000},
     {"dec-lbrm", test_case, 600000},
     {"dec-bg2-short", test_case, 400000},
-    {"dec-z2", test_packed_rows, 400000},
+    {"dec-z2", test_case_fast, 400000},
     {"dec-z384", test_case, 600000},
-    {"dec-zsweep", test_zsweep, 2000000},
+    {"dec-zsweep", test_case_fast, 2000000},
     {"harq-b2b", test_case_hostile, 1000000},
     {"invalid", test_invalid, 600000},
     {"err-desc-fetch", test_err_desc_fetch, 1000000},
@@ -636,11 +677,12 @@ const std::vector<Entry> kTests = {
     {"mix-1", [](Env& env) { test_mix(env, true); }, 3000000},
     {"mix-2", [](Env& env) { test_mix(env, false); }, 3000000},
     {"mix-3", [](Env& env) { test_mix(env, true); }, 3000000},
+    {"mix-errors", test_mix_errors, 3000000},
     {"throughput", test_throughput, 1500000},
     {"dr1-retx-latency", test_dr1, 2000000},
     {"dr2-rv3-wrap", test_case, 600000},
     {"dr2-e-above-3ncb", test_case, 600000},
-    {"dr3-packed-rows", test_packed_rows, 600000},
+    {"dr3-packed-rows", test_case_fast, 600000},
     {"dr4-packed-error", test_err_llr_read, 600000},
     {"dr5-poison-harq-write", test_poison_harq_write, 1000000},
     {"dr5-poison-llr-read", test_poison_llr_read, 1000000},

@@ -13,7 +13,7 @@ TOPTB_LIST := \
   mix-1:125 mix-2:126 mix-3:127 throughput:128 dr1-retx-latency:129 dr2-rv3-wrap:130 \
   dr2-e-above-3ncb:131 dr3-packed-rows:132 dr4-packed-error:133 dr5-poison-harq-write:134 \
   dr5-poison-llr-read:135 dr6-unequal-e:136 dr9-early-term:137 rev2-span:138 rev2-own-read:139 \
-  rev2-late-payload-error:140 rev2-rep-order:141
+  rev2-late-payload-error:140 rev2-rep-order:141 mix-errors:142
 
 TOPTB_NAMES   := $(foreach t,$(TOPTB_LIST),$(firstword $(subst :, ,$(t))))
 TOPTB_TARGETS := $(addprefix test-top-,$(TOPTB_NAMES))
@@ -22,13 +22,20 @@ toptb_seed     = $(lastword $(subst :, ,$(filter $(1):%,$(TOPTB_LIST))))
 TESTS  += $(TOPTB_TARGETS)
 BUILDS += $(TOPTB_BIN)
 
+# Test targets run in parallel and each depends on the binary, so the build runs under a
+# lock and checks again inside it.
+ifeq ($(TOPTB_LOCKED),)
 $(TOPTB_BIN): $(SIM_FILES) $(TOPTB_DEPS) $(SFEC_MODEL_LIB)
-	mkdir -p $(TOPTB_DIR)
+	@mkdir -p $(TOPTB_DIR)
+	flock $(TOPTB_DIR)/build.lock $(MAKE) --no-print-directory TOPTB_LOCKED=1 $@
+else
+$(TOPTB_BIN): $(SIM_FILES) $(TOPTB_DEPS) $(SFEC_MODEL_LIB)
 	$(VERILATOR) --cc --exe --build -j 4 --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
 	  --top-module $(TOP) -Mdir $(TOPTB_DIR)/obj -o Vsfec_top \
 	  -CFLAGS "-O2 -std=c++17 -I$(abspath dv/tb) -I$(SFEC_MODEL_INC) -I$(abspath include)" \
 	  rtl/lint.vlt $(SIM_FILES) $(abspath $(TOPTB_SRCS)) $(SFEC_MODEL_LIB) > $(TOPTB_DIR)/build.log 2>&1 \
 	  || (tail -40 $(TOPTB_DIR)/build.log; false)
+endif
 
 .PHONY: $(TOPTB_TARGETS) throughput
 $(TOPTB_TARGETS): test-top-%: $(TOPTB_BIN)

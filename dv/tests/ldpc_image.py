@@ -6,7 +6,7 @@ import sys
 import numpy as np
 from py3gpp import nrCRCEncode, nrCodeBlockSegmentLDPC, nrLDPCEncode, nrRateMatchLDPC
 from py3gpp.nrDLSCHInfo import getZarray, getZlist
-from py3gpp.nrLDPCEncode import _check_cw, _encode, _gen_submat, _load_basegraph
+from py3gpp.nrLDPCEncode import _encode, _gen_submat, _lift_basegraph, _load_basegraph
 from py3gpp.nrRateMatchLDPC import _rateMatch
 
 MODULATION = {1: "BPSK", 2: "QPSK", 4: "16QAM", 6: "64QAM", 8: "256QAM"}
@@ -98,19 +98,52 @@ def encode_blocks(blocks, bg, z):
             coded[:, r] = _encode(info[:, r], *parts)
         coded[: 10 * z][blocks == -1] = -1
         coded = coded[2 * z :]
-    for r in range(blocks.shape[1]):
-        word = np.concatenate((blocks[: 2 * z, r], coded[:, r])).astype(int)
-        word[word == -1] = 0
-        if not _check_cw(base, z, word):
-            raise SystemExit(f"py3gpp codeword {r} fails the parity check (BG{bg}, Z={z})")
+    words = np.concatenate((blocks[: 2 * z], coded)).astype(np.int64)
+    words[words == -1] = 0
+    syndrome = _lift_basegraph(base, z) @ words % 2
+    if syndrome.any():
+        raise SystemExit(f"py3gpp codeword fails the parity check (BG{bg}, Z={z})")
     return coded
+
+
+CRC_POLY = {"16": (16, 0x1021), "24A": (24, 0x864CFB)}
+
+
+def crc_linear(bits, name):
+    width, poly = CRC_POLY[name]
+    top = 1 << (width - 1)
+    mask = (1 << width) - 1
+    table = []
+    for byte in range(256):
+        reg = byte << (width - 8)
+        for _ in range(8):
+            reg = ((reg << 1) ^ poly) & mask if reg & top else (reg << 1) & mask
+        table.append(reg)
+    reg = 0
+    whole = bits.size // 8 * 8
+    for byte in np.packbits(bits[:whole].astype(np.uint8)).tolist():
+        reg = ((reg << 8) & mask) ^ table[(reg >> (width - 8)) ^ byte]
+    for bit in bits[whole:].tolist():
+        reg = ((reg << 1) ^ poly) & mask if bool(reg & top) != bool(bit) else (reg << 1) & mask
+    return np.array([(reg >> (width - 1 - i)) & 1 for i in range(width)])
+
+
+def attach_crc(payload, name):
+    # nrCRCEncode lets its register grow without bound, so its time is quadratic in the
+    # length. Long blocks use a table-driven CRC, checked against nrCRCEncode on a prefix.
+    if payload.size <= 20000:
+        return nrCRCEncode(payload, name)[:, 0]
+    prefix = payload[:20000]
+    if not np.array_equal(nrCRCEncode(prefix, name)[-CRC_POLY[name][0]:, 0], crc_linear(prefix, name)):
+        raise SystemExit("table-driven CRC disagrees with nrCRCEncode")
+    return np.concatenate((payload, crc_linear(payload, name)))
 
 
 def transport_block(tbs, bg, seed):
     rng = np.random.default_rng(seed)
     payload = rng.integers(0, 2, tbs)
     crc = "24A" if tbs > 3824 else "16"
-    with_crc = nrCRCEncode(payload, crc)[:, 0]
+    with_crc = attach_crc(payload, crc)
     blocks = nrCodeBlockSegmentLDPC(with_crc, bg)
     p = plan(tbs, bg, 1, 1, 0, 1)
     return payload, encode_blocks(blocks, bg, p["z"])
@@ -342,7 +375,8 @@ def job_line(fields, tbs, processes, image, out_dir):
         harq_addr = proc["addr"]
         stored = fields.get("span", "auto")
         span_field = proc["span"] if stored == "auto" else int(stored)
-        proc["span"] = new_span(p, combine, span_field) if writeback else proc["span"]
+        if writeback and not int(fields.get("fails", 0)):
+            proc["span"] = new_span(p, combine, span_field)
     expected_span = new_span(p, combine, span_field)
 
     keys = dict(name=fields["name"], tbs=tb["tbs"], bg=tb["bg"], qm=qm, layers=layers, rv=rv, g=g,
@@ -352,7 +386,7 @@ def job_line(fields, tbs, processes, image, out_dir):
                 stride=stride_beats(p), new_span=expected_span, tb_file=tb["file"],
                 expect_ok=int(fields.get("expect_ok", 0)))
     consumed = {"kind", "name", "tb", "qm", "layers", "rv", "g", "lbrm", "tbs_lbrm", "combine", "writeback",
-                "proc", "span", "seed", "noise", "snr", "scale", "iter", "et", "expect_ok", "region"}
+                "proc", "span", "seed", "noise", "snr", "scale", "iter", "et", "expect_ok", "region", "fails"}
     keys.update({k: v for k, v in fields.items() if k not in consumed})
     return "job " + " ".join(f"{k}={v}" for k, v in keys.items())
 
