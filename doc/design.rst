@@ -240,8 +240,12 @@ sfec_harq
   unused stored beats.
 - Reader (``sfec_harq_reader``). Bursts are requested against 128 beats of credit
   in a RAM FIFO, so read data never waits.
-- Writer (``sfec_harq_writer``). Beats wait in a 64-beat RAM FIFO. An AW is offered
-  only when all its beats are buffered and fewer than 32 bursts await B. Bursts of a
+- Writer (``sfec_harq_writer``). Beats wait in a 256-beat RAM FIFO. An AW is offered
+  only when all its beats are buffered and fewer than 32 bursts await B. For a block
+  that combines, no write burst is offered until the reader has issued the block's
+  last read, so the process is never read while a write to it is outstanding. A
+  297-beat block packs up to 167 write beats before its last read can go out, which
+  sets the buffer size. Bursts of a
   failed job are dropped unless already presented on AW, and a 4-entry queue of
   taken bursts replays or discards their beats in order.
 - Track (``sfec_harq_track``). One interlock entry per job tag holds the job's whole
@@ -380,8 +384,8 @@ yet. The table gives width in bits and depth in words at 384 lanes.
      - 1 x 512 x 128
      - fakeregfile_128x64, 8
    * - HARQ write buffer (``sfec_harq_writer``, RAM FIFO)
-     - 1 x 512 x 64
-     - fakeregfile_64x64, 8
+     - 1 x 512 x 256
+     - fakeregfile_128x64, 16
    * - hard-decision output (``sfec_ldctl_out``)
      - 2 (one per engine) x 384 x 22
      - fakeregfile_64x64, 6

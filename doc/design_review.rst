@@ -70,8 +70,9 @@ Tests named ``test-top-*`` are top-level tests (``make test``).
        job's block 1 write-back is outstanding.
      - medium
      - The interlock entry covers the job's whole HARQ region.
-     - assertion ``harq_read_after_write`` in ``sfec_top_chk`` in every top-level
-       test, and the harness's per-process check
+     - assertions ``a_read_after_writes`` in ``sfec_harq_chk`` (job regions) and
+       ``a_harq_read_after_write`` in ``sfec_top_chk`` (burst addresses), and the
+       harness's per-process check, in every top-level test
    * - DR-8
      - With two layers in flight, BG1 row 4 (three circulants) stalls row 0 of the
        next iteration, giving about 1,015 cycles per block instead of 910.
