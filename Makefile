@@ -21,7 +21,7 @@ include $(sort $(filter-out dv/unit/model/unit.mk,$(wildcard dv/unit/*/unit.mk))
 # LINT
 lint:
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/lint.vlt $(SIM_FILES)
-	$(SLANG) --top $(TOP) -Weverything -Wno-unused -Wno-padded-struct $(SIM_FILES)
+	$(SLANG) --top $(TOP) -Weverything -Wno-unused $(SIM_FILES)
 
 # ELABORATION
 elab:
@@ -45,19 +45,24 @@ test: prebuild
 FORCE:
 
 # CONTINUOUS INTEGRATION
+# Lint, elaboration, the tests and the planted faults of units whose tests pass, all under one
+# runner so that they share the cores.
+CI_MUTANTS := $(addprefix mutants-,$(MUTANT_UNITS))
+
 .PHONY: ci
 ci:
-	$(MAKE) --no-print-directory lint
-	$(MAKE) --no-print-directory elab
-	$(MAKE) --no-print-directory test
+	$(MAKE) --no-print-directory -j 4 prebuild
+	$(PYTHON) dv/scripts/run_tests.py lint elab $(TESTS) $(CI_MUTANTS)
 
 # SYNTHESIS AND LAYOUT (outside CI)
+# SFEC_TOP may name a unit, which is then synthesized alone with its interface ports
+# at the top. SFEC_LANES sets the engine width of sfec_top, sfec_ldctl and sfec_ldcore.
 SFEC_TOP   ?= sfec_top
 SFEC_LANES ?= 384
-SYN_DIR     = $(abspath $(BUILD))/syn_$(SFEC_TOP)_$(SFEC_LANES)
+SYN_DIR     = $(abspath $(BUILD))/synth/$(SFEC_TOP)_$(SFEC_LANES)
 FLOW        = $(MAKE) -C $(SYN_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
               SFEC_ROOT=$(CURDIR) SFEC_TOP=$(SFEC_TOP) SFEC_LANES=$(SFEC_LANES) \
-              SFEC_FILES=$(SYN_DIR)/files.f SFEC_PARAMS="$(if $(filter sfec_top,$(SFEC_TOP)),Lanes $(SFEC_LANES))" \
+              SFEC_FILES=$(SYN_DIR)/files.f SFEC_PARAMS="Lanes $(SFEC_LANES)" \
               NUM_CORES=$(shell nproc) WORK_HOME=$(SYN_DIR)
 
 .PHONY: synth pnr
@@ -67,7 +72,7 @@ $(SYN_DIR)/files.f: FORCE
 
 synth: $(SYN_DIR)/files.f
 	$(FLOW) synth
-	$(FLOW) floorplan
+	$(FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=1_3_timing
 
 pnr: $(SYN_DIR)/files.f
 	$(FLOW)

@@ -7,11 +7,14 @@ export SDC_FILE            = $(SFEC_ROOT)/syn/constraint.sdc
 
 export SYNTH_HDL_FRONTEND  = slang
 export SYNTH_ARGS          = -noabc
+export SYNTH_SLANG_ARGS    = --allow-toplevel-iface-ports
 export SYNTH_HIERARCHICAL  = 1
+export SYNTH_CANONICALIZE_TCL = $(SFEC_ROOT)/syn/roms.tcl
 export ADDER_MAP_FILE      =
 
 export SFEC_MACROS         = fakeram7_256x256 fakeram7_64x256 fakeram7_128x64 fakeram7_2048x39 \
-                             fakeram7_256x32 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+                             fakeram7_256x32 fakeram7_256x34 fakeram7_64x21 fakeram7_64x25 \
+                             fakeram7_64x28 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
 export ADDITIONAL_LEFS     = $(foreach m,$(SFEC_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS     = $(foreach m,$(SFEC_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 

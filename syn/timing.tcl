@@ -1,0 +1,40 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+# The reset net is buffered only at placement, so before that its fanout dominates
+# every path it starts. Its timing is checked after layout.
+set_false_path -from [get_ports rst_n]
+
+# MAPPED NETLIST
+check_setup -verbose
+report_design_area
+puts "mapped netlist:"
+report_worst_slack -max -digits 1
+report_tns -max -digits 1
+
+# ELECTRICAL REPAIR
+# Yosys leaves some single gates driving dozens of macro pins. Sizing and buffering
+# them here, as placement would, keeps those slews out of the logic-depth figures.
+repair_design
+puts "after repair_design:"
+report_design_area
+report_worst_slack -max -digits 1
+report_tns -max -digits 1
+puts "setup violating endpoints: [sta::endpoint_violation_count max]"
+report_timing_histogram -num_bins 12
+
+# WORST ENDPOINTS
+report_checks -scenes WC -path_delay max -group_path_count 20 -format end -digits 1
+report_checks -scenes WC -path_delay max -from [all_registers -clock_pins] \
+  -to [all_registers -data_pins] -group_path_count 20 -format end -digits 1
+
+# WORST PATHS
+report_checks -scenes WC -path_delay max -group_path_count 3 -endpoint_path_count 1 \
+  -fields {fanout slew cap} -digits 1
+report_checks -scenes WC -path_delay max -from [all_registers -clock_pins] \
+  -to [all_registers -data_pins] -group_path_count 3 -fields {fanout slew cap} -digits 1
+
+if { [sta::endpoint_violation_count max] > 0 } {
+  puts "Error: setup violations at the slow corner"
+  exit 1
+}
