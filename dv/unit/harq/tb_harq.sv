@@ -115,6 +115,25 @@ module tb_harq;
     end
   end
 
+  // READ ERROR TIMING
+  // First read request of a watched region and first errored beat returned, in cycles
+  longint watched_region = -1;
+  longint watched_read_cycle = -1;
+  longint error_return_cycle = -1;
+
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (rst_n && rd.req_valid && rd.req_ready && longint'(rd.req_addr) == watched_region &&
+          watched_read_cycle < 0) begin
+        watched_read_cycle = cycle;
+      end
+      if (rst_n && rd.rsp_valid && rd.rsp_error && error_return_cycle < 0) begin
+        error_return_cycle = cycle;
+      end
+    end
+  end
+
   // WRITE CLIENT MODEL
   typedef struct {
     longint   addr;
@@ -806,6 +825,79 @@ module tb_harq;
     check_memory();
   endtask
 
+  // Jobs A and B combine back to back on separate regions, and the last stored burst of A's
+  // first block fails. Only A may see the error: A is poisoned, a second block of A carries
+  // the abort, and B combines and writes back normally. With the spans the planner sends, B's
+  // reads start only after A's last stored beat is used. With past_columns, A's stored span
+  // reaches beyond its 26 columns, so its last 189 stored beats are taken after its last llr
+  // beat and B reads while A's failed burst is in flight.
+  task automatic read_error_own_job(longint base, int blocks_a, bit past_columns);
+    int   first;
+    job_t job_a;
+    job_t job_b;
+    job_t retry;
+    int   reads_a;
+
+    out_ready_pct = 80;
+    in_valid_pct = 100;
+    rd_ready_pct = 70;
+    wr_ready_pct = 70;
+    latency_min = 250;
+    latency_max = 300;
+    // Write responses come later than any read, so A's read error is known when its
+    // write-back is acknowledged and decides the poisoning
+    response_min = 400;
+    response_max = 600;
+
+    job_a = plain_job(0, 384, blocks_a, base, 4000);
+    job_a.combine = 1;
+    job_a.stored_span = past_columns ? 66 * 384 : 4000;
+    job_a.expect_read_error = 1;
+    job_a.expect_fail = 1;
+    job_b = plain_job(0, 384, 1, base + 64'h10000, 9600);
+    job_b.combine = 1;
+    job_b.stored_span = 9600;
+    for (int beat = 0; beat < blocks_a * stride_beats(job_a.ncb); beat++) begin
+      beat_t data;
+      for (int word = 0; word < 16; word++) data[word*32+:32] = $urandom();
+      memory[job_a.base+longint'(beat)] = data;
+    end
+    for (int beat = 0; beat < stride_beats(job_b.ncb); beat++) begin
+      beat_t data;
+      for (int word = 0; word < 16; word++) data[word*32+:32] = $urandom();
+      memory[job_b.base+longint'(beat)] = data;
+      expect_memory[job_b.base+longint'(beat)] = data;
+    end
+
+    // Fail the last burst of A's first block
+    reads_a = (job_a.stored_span * 6 + 511) / 512;
+    read_error_addr.push_back(job_a.base + longint'(reads_a) - 1);
+    watched_region = job_b.base;
+    watched_read_cycle = -1;
+    error_return_cycle = -1;
+
+    first = jobs.size();
+    jobs.push_back(job_a);
+    jobs.push_back(job_b);
+    retry = again(job_a, 4000, 1);
+    retry.expect_dep = 1;
+    jobs.push_back(retry);
+    for (int index = first; index < jobs.size(); index++) run_job(index);
+
+    // B's write-back is acknowledged after the retry has failed
+    for (int index = first; index < jobs.size(); index++) wait_idle(index);
+    check_jobs(first, jobs.size() - 1);
+    check_memory();
+
+    $display("read error of job A returned at cycle %0d, first read of job B at cycle %0d",
+             error_return_cycle, watched_read_cycle);
+    if (error_return_cycle < 0) fail("the failed burst of job A never returned");
+    if (past_columns && (watched_read_cycle < 0 || watched_read_cycle >= error_return_cycle)) begin
+      fail("job B did not read before the failed burst of job A returned");
+    end
+    watched_region = -1;
+  endtask
+
   // SEQUENCE
   initial begin
     int sticky_seen;
@@ -842,6 +934,11 @@ module tb_harq;
     check_suppressed();
     if (!sticky_seen) fail("sticky flag never set");
     if (status.poison_sticky) fail("sticky flag still set after the clear");
+
+    // Read error on the last stored burst of a block with the next job right behind
+    read_error_own_job(64'h800000, 1, 0);
+    read_error_own_job(64'h820000, 1, 1);
+    read_error_own_job(64'h840000, 2, 0);
 
     // Throughput of first transmissions with write-back
     begin
