@@ -242,8 +242,8 @@ sfec_harq
   in a RAM FIFO, so read data never waits.
 - Writer (``sfec_harq_writer``). Beats wait in a 256-beat RAM FIFO. An AW is offered
   only when all its beats are buffered and fewer than 32 bursts await B. For a block
-  that combines, no write burst is offered until the reader has issued the block's
-  last read, so the process is never read while a write to it is outstanding. A
+  that combines, no write burst is offered until the data of the block's last read
+  has returned, so the process is never read while a write to it is outstanding. A
   297-beat block packs up to 167 write beats before its last read can go out, which
   sets the buffer size. Bursts of a
   failed job are dropped unless already presented on AW, and a 4-entry queue of

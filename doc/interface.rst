@@ -645,7 +645,8 @@ zero.
 
 A HARQ read of a job is never issued while a HARQ write to an overlapping region,
 of an earlier job or of the same job, is awaiting its B response. A block's
-write-back therefore starts only after all of its own reads have been issued. Jobs on one region therefore see each other's results in ring order.
+write-back therefore starts only after all of its own reads have been answered.
+Jobs on one region see each other's results in ring order.
 
 Poisoning is decided when the job's last HARQ write is acknowledged. A job with
 ``harq_writeback`` poisons its region when it has received an error response on an

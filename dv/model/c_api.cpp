@@ -179,6 +179,7 @@ int sfec_run_job(sfec_model* model, uint32_t ring, const uint8_t desc[64], uint1
       job_errors.harq_read = errors & 2;
       job_errors.harq_write = errors & 4;
       job_errors.payload_write = errors & 8;
+      job_errors.writeback_incomplete = errors & 0x20;
       model->last = model->model.run_job(ring, desc, index, job_errors);
     }
     const sfec::JobResult& r = model->last;

@@ -132,11 +132,15 @@ JobResult run_decode_job(const uint8_t desc[64], uint16_t index, const MemReader
   result.writes_exact = !axi_error;
 
   // Poisoning and clearing
-  if (d.harq_writeback && (errors.llr_read || errors.harq_read || errors.harq_write)) {
+  // Decided at the last HARQ write acknowledgement, so a payload error counts only through the
+  // blocks that skipped their write-back. A HARQ_DEP job writes nothing by its status, which is
+  // not a skip.
+  const bool damaged = errors.llr_read || errors.harq_read || errors.harq_write ||
+                       (errors.writeback_incomplete && !harq_dep);
+  if (d.harq_writeback && damaged) {
     harq.poison(region);
     result.poisoned = true;
-  }
-  if (d.harq_writeback && !d.harq_combine && (result.status == Status::Ok || result.status == Status::CrcFail)) {
+  } else if (d.harq_writeback && !d.harq_combine) {
     harq.release_covered(region);
   }
 

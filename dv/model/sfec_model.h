@@ -239,6 +239,9 @@ struct JobErrors {
   bool harq_read = false;
   bool harq_write = false;
   bool payload_write = false;
+  // Some block of a write-back job left a beat of the new span unwritten or unacknowledged.
+  // It depends on timing, so the harness reads it from the traffic.
+  bool writeback_incomplete = false;
 };
 
 struct MemWrite {
@@ -344,7 +347,8 @@ sfec_model* sfec_model_create(void);
 void sfec_model_destroy(sfec_model* model);
 void sfec_mem_write(sfec_model* model, uint64_t addr, const uint8_t* data, size_t count);
 void sfec_mem_read(const sfec_model* model, uint64_t addr, uint8_t* data, size_t count);
-// errors: bit 0 LLR read, 1 HARQ read, 2 HARQ write, 3 payload write, 4 descriptor fetch
+// errors: bit 0 LLR read, 1 HARQ read, 2 HARQ write, 3 payload write, 4 descriptor fetch,
+// 5 write-back incomplete
 int sfec_run_job(sfec_model* model, uint32_t ring, const uint8_t desc[64], uint16_t index, uint32_t errors,
                  uint8_t record[64], sfec_job_info_t* info);
 int sfec_job_write(const sfec_model* model, uint32_t i, uint64_t* addr, uint32_t* count, uint32_t* kind,

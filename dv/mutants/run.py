@@ -15,7 +15,7 @@ parser.add_argument("--results", help="results file (default: build/mutants/resu
 parser.add_argument("--units", nargs="*", help="only these units")
 parser.add_argument("--ids", nargs="*", help="only these rows")
 parser.add_argument("--jobs", type=int, default=3)
-parser.add_argument("--timeout", type=int, help="seconds per run (default: three times the clean run)")
+parser.add_argument("--timeout", type=int, help="seconds per run (default: four times the clean run)")
 parser.add_argument("--keep", action="store_true", help="keep the copies")
 args = parser.parse_args()
 
@@ -83,14 +83,14 @@ tests = sorted({row[7] for row in rows})
 with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
     for test, (code, seconds) in zip(tests, pool.map(clean_run, tests)):
         print(f"clean {test}: {'passes' if code == 0 else 'FAILS'} in {seconds:.0f} s", flush=True)
-        limits[test] = (args.timeout or max(300, 3 * int(seconds))) if code == 0 else None
+        limits[test] = (args.timeout or max(300, 4 * int(seconds))) if code == 0 else None
 
 
 # MUTANTS
 def run_mutant(row):
     ident, _unit, path, number, _kind, old, new, test = row[:8]
     if limits[test] is None:
-        return "no-verdict", 0, "clean run fails"
+        return "no-verdict", 0, "clean run fails", number
     copy = work / ident
     copy_tree(copy)
     (copy / "build").mkdir()
@@ -98,12 +98,13 @@ def run_mutant(row):
     target = copy / path
     lines = target.read_text().splitlines(keepends=True)
     code = [line.split("//")[0].strip() for line in lines]
-    # A line that moved is taken at the nearest place that holds its text
+    # A line that moved is taken at the nearest place that holds its text, if that is unique
     found = sorted((abs(index + 1 - int(number)), index) for index, text in enumerate(code)
                    if text == old)
-    if not found:
+    if not found or len(found) > 1 and found[0][0] == found[1][0]:
         shutil.rmtree(copy, ignore_errors=True)
-        return "gone", 0, "line no longer in the file"
+        return "gone", 0, "line no longer in the file", number
+    number = str(found[0][1] + 1)
     line = lines[found[0][1]]
     lines[found[0][1]] = line[:len(line) - len(line.lstrip())] + new + "\n"
     target.write_text("".join(lines))
@@ -129,19 +130,35 @@ def run_mutant(row):
         verdict, note = "killed", first.strip()[:200]
     if not args.keep:
         shutil.rmtree(copy, ignore_errors=True)
-    return verdict, seconds, note
+    return verdict, seconds, note, number
 
 
 results = []
+moved = {}
 with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-    for row, (verdict, seconds, note) in zip(rows, pool.map(run_mutant, rows)):
+    for row, (verdict, seconds, note, number) in zip(rows, pool.map(run_mutant, rows)):
         print(f"{row[0]} {row[1]} {verdict} ({seconds:.0f} s) {note}", flush=True)
         results.append(f"{row[0]}\t{row[1]}\t{row[7]}\t{verdict}\t{seconds:.0f}\t{note}")
+        if number != row[3]:
+            moved[row[0]] = number
 
+# The table follows lines that moved
+if moved:
+    table = pathlib.Path(args.table).read_text().splitlines()
+    for index, line in enumerate(table[2:], 2):
+        fields = line.split("\t")
+        fields[3] = moved.get(fields[0], fields[3])
+        table[index] = "\t".join(fields)
+    pathlib.Path(args.table).write_text("".join(f"{line}\n" for line in table))
+
+# Rows of other runs in the same results file are kept
 output = pathlib.Path(args.results or work / f"results-{name}.tsv")
 output.parent.mkdir(parents=True, exist_ok=True)
+merged = {line.split("\t")[0]: line for line in
+          (output.read_text().splitlines()[1:] if output.is_file() else [])}
+merged.update({line.split("\t")[0]: line for line in results})
 output.write_text("id\tunit\ttest\tverdict\tseconds\tnote\n"
-                                      + "".join(f"{line}\n" for line in results))
+                  + "".join(f"{merged[key]}\n" for key in sorted(merged)))
 
 # VERDICT
 # A survivor passes only with a waiver; at most two waivers may rest on an argument alone.

@@ -227,6 +227,6 @@ void AxiMemory::sample() {
         for (int k = 0; k < 64; k++)
           if (burst.strobe[beat] >> k & 1) mem_.write(burst.address + 64ull * beat + k, burst.data[beat][k]);
     }
-    if (on_write_done) on_write_done(burst.id, burst.address, burst.beats, burst.resp);
+    if (on_write_done) on_write_done(burst);
   }
 }

@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <string>
 
 #include "tb.h"
 
@@ -10,7 +11,6 @@ void AxiMonitor::reset() {
   w_counts_.clear();
   w_beats_ = 0;
   harq_writes_.clear();
-  block_epoch_.clear();
   aw_order_.clear();
   ar_valid_before_ = false;
 }
@@ -35,40 +35,74 @@ void AxiMonitor::check_request(const char* name, const Channel& held, uint64_t a
 }
 
 // HARQ READ-AFTER-WRITE INTERLOCK
-// A block's read starts at its stride base. From then on the block's own write-back may
-// trail its later reads, so only writes issued before that first read, or writes to any
-// other stride of an overlapping region, make a read illegal.
-void AxiMonitor::check_harq_read(uint64_t address, uint32_t len) {
+// A HARQ read may be neither presented nor accepted while a HARQ write lying in a region that
+// overlaps the reading job's region, its own included, has been accepted on AW and awaits its
+// B response. An AW accepted in the same cycle as the AR counts, because the memory may order
+// the two either way. Readers are the combining jobs whose stored span holds the read, writers
+// the write-back jobs whose new span holds the write (their whole regions when none does).
+namespace {
+
+bool in_span(const AxiMonitor::HarqRegion& region, const Range& burst, uint64_t bytes) {
+  if (!region.range.contains(burst.lo, burst.hi)) return false;
+  uint64_t offset = (burst.lo - region.range.lo) % region.stride;
+  return offset + (burst.hi - burst.lo) <= bytes;
+}
+
+std::string job_list(const std::vector<std::pair<int, Range>>& jobs) {
+  std::string text;
+  for (auto& [owner, range] : jobs) text += (text.empty() ? "" : ",") + std::to_string(owner);
+  return text;
+}
+
+}  // namespace
+
+void AxiMonitor::check_harq_read(uint64_t address, uint32_t len, bool first, bool accepted) {
   Range read{address, address + 64ull * (len + 1)};
-  std::vector<std::pair<int, HarqRegion>> touched;
+  std::vector<std::pair<int, Range>> readers;
   for (auto& [owner, region] : harq_regions)
-    if (region.range.overlaps(read.lo, read.hi)) touched.emplace_back(owner, region);
-  if (touched.empty())
-    sim_.fail("HARQ read at 0x%010llx..0x%010llx lies in no posted job's HARQ region", (unsigned long long)read.lo,
+    if (region.combine && in_span(region, read, region.read_bytes)) readers.emplace_back(owner, region.range);
+  for (auto& [owner, region] : harq_regions)
+    if (readers.empty() && region.combine && region.range.overlaps(read.lo, read.hi))
+      readers.emplace_back(owner, region.range);
+  if (readers.empty())
+    sim_.fail("HARQ read at 0x%010llx..0x%010llx lies in no combining job's HARQ region", (unsigned long long)read.lo,
               (unsigned long long)read.hi);
-  harq_reads_checked++;
-  if (!harq_writes_.empty()) harq_reads_while_writing++;
+  if (first) {
+    harq_reads_checked++;
+    if (!harq_writes_.empty()) harq_reads_while_writing++;
+  }
 
-  const HarqRegion& home = touched.front().second;
-  uint64_t base = home.range.lo + (address - home.range.lo) / home.stride * home.stride;
-  Range block{base, base + home.stride};
-  bool first = address == base;
-  if (first) block_epoch_[base] = aw_sequence_;
-  uint64_t epoch = block_epoch_.count(base) ? block_epoch_[base] : 0;
-
-  auto check = [&](const Range& write, uint64_t sequence, const char* state) {
-    bool own_block = block.overlaps(write.lo, write.hi) && !first && sequence >= epoch;
-    if (own_block) return;
-    for (auto& [owner, region] : touched)
-      if (region.range.overlaps(write.lo, write.hi))
-        sim_.fail("HARQ read 0x%010llx..0x%010llx issued while a HARQ write 0x%010llx..0x%010llx to the region "
-                  "of job %d (0x%010llx..0x%010llx) is %s, and the write is not this block's own trailing write-back",
-                  (unsigned long long)read.lo, (unsigned long long)read.hi, (unsigned long long)write.lo,
-                  (unsigned long long)write.hi, owner, (unsigned long long)region.range.lo,
-                  (unsigned long long)region.range.hi, state);
+  const char* phase = accepted ? (first ? "presented and accepted" : "accepted") : "presented";
+  uint64_t read_since = first ? sim_.cycle : ar_.since;
+  auto check = [&](const HarqWrite& write, const char* state) {
+    std::vector<std::pair<int, Range>> writers;
+    for (auto& [owner, region] : harq_regions)
+      if (region.writeback && in_span(region, write.range, region.write_bytes))
+        writers.emplace_back(owner, region.range);
+    for (auto& [owner, region] : harq_regions)
+      if (writers.empty() && region.writeback && region.range.overlaps(write.range.lo, write.range.hi))
+        writers.emplace_back(owner, region.range);
+    if (writers.empty()) writers.emplace_back(-1, write.range);
+    for (auto& [reader, reader_range] : readers)
+      for (auto& [writer, writer_range] : writers)
+        if (writer_range.overlaps(reader_range.lo, reader_range.hi))
+          sim_.fail("HARQ read 0x%010llx..0x%010llx (reader job %s, region 0x%010llx..0x%010llx) %s while a HARQ "
+                    "write 0x%010llx..0x%010llx (writer job %s, region 0x%010llx..0x%010llx) %s; AR presented at "
+                    "cycle %llu, that AW presented at cycle %llu and accepted at cycle %llu",
+                    (unsigned long long)read.lo, (unsigned long long)read.hi, job_list(readers).c_str(),
+                    (unsigned long long)reader_range.lo, (unsigned long long)reader_range.hi, phase,
+                    (unsigned long long)write.range.lo, (unsigned long long)write.range.hi, job_list(writers).c_str(),
+                    (unsigned long long)writer_range.lo, (unsigned long long)writer_range.hi, state,
+                    (unsigned long long)read_since, (unsigned long long)write.presented,
+                    (unsigned long long)write.accepted);
   };
-  for (auto& [write, sequence] : harq_writes_) check(write, sequence, "awaiting its B response");
-  if (aw_.pending && aw_.id == 1) check(Range{aw_.address, aw_.address + 64ull * (aw_.len + 1)}, aw_sequence_, "on AW");
+  for (auto& write : harq_writes_) check(write, "awaits its B response");
+  auto* top = sim_.top.get();
+  if (accepted && top->m_axi_awvalid && top->m_axi_awready && top->m_axi_awid == 1) {
+    HarqWrite now{{top->m_axi_awaddr, top->m_axi_awaddr + 64ull * (top->m_axi_awlen + 1)},
+                  aw_.pending ? aw_.since : sim_.cycle, sim_.cycle};
+    check(now, "is accepted in the same cycle");
+  }
 }
 
 void AxiMonitor::sample() {
@@ -85,10 +119,13 @@ void AxiMonitor::sample() {
   if (top->m_axi_arvalid) {
     check_request("AR", ar_, top->m_axi_araddr, top->m_axi_arid, top->m_axi_arlen, top->m_axi_arsize,
                   top->m_axi_arburst, false);
-    if (!ar_.pending && top->m_axi_arid == 2) check_harq_read(top->m_axi_araddr, top->m_axi_arlen);
+    bool first = !ar_.pending, accepted = top->m_axi_arready;
+    if (top->m_axi_arid == 2 && (first || accepted))
+      check_harq_read(top->m_axi_araddr, top->m_axi_arlen, first, accepted);
   } else if (ar_.pending) {
     sim_.fail("ARVALID dropped before ARREADY");
   }
+  if (top->m_axi_arvalid && !ar_.pending) ar_.since = sim_.cycle;
   ar_.pending = top->m_axi_arvalid && !top->m_axi_arready;
   ar_.address = top->m_axi_araddr;
   ar_.id = top->m_axi_arid;
@@ -104,11 +141,12 @@ void AxiMonitor::sample() {
       Range range{top->m_axi_awaddr, top->m_axi_awaddr + 64ull * (top->m_axi_awlen + 1)};
       aw_lengths_.push_back(top->m_axi_awlen + 1);
       aw_order_.emplace_back(top->m_axi_awid, range);
-      if (top->m_axi_awid == 1) harq_writes_.emplace_back(range, aw_sequence_++);
+      if (top->m_axi_awid == 1) harq_writes_.push_back({range, aw_.pending ? aw_.since : sim_.cycle, sim_.cycle});
     }
   } else if (aw_.pending) {
     sim_.fail("AWVALID dropped before AWREADY");
   }
+  if (top->m_axi_awvalid && !aw_.pending) aw_.since = sim_.cycle;
   aw_.pending = top->m_axi_awvalid && !top->m_axi_awready;
   aw_.address = top->m_axi_awaddr;
   aw_.id = top->m_axi_awid;
@@ -153,7 +191,7 @@ void AxiMonitor::sample() {
     if (it == aw_order_.end()) sim_.fail("B response for ID %d with no write outstanding", id);
     if (id == 1) {
       auto hw = std::find_if(harq_writes_.begin(), harq_writes_.end(),
-                             [&](auto& entry) { return entry.first.lo == it->second.lo; });
+                             [&](const HarqWrite& entry) { return entry.range.lo == it->second.lo; });
       if (hw != harq_writes_.end()) harq_writes_.erase(hw);
     }
     aw_order_.erase(it);

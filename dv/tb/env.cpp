@@ -61,8 +61,9 @@ Env::Env(int argc, char** argv, const std::string& test, uint64_t seed)
   axi.on_write_issue = [this](int id, uint64_t address, int) {
     if (id == 0) completion_write(id, address, 0, true);
   };
-  axi.on_write_done = [this](int id, uint64_t address, int, uint8_t resp) {
-    if (id == 0) completion_write(id, address, resp, false);
+  axi.on_write_done = [this](const WriteBurst& burst) {
+    if (burst.id == 0) completion_write(burst.id, burst.address, burst.resp, false);
+    if (burst.id == 1) harq_log_.push_back(burst);
   };
 }
 
@@ -191,8 +192,11 @@ void Env::grant(Job& job) {
   uint64_t stride = 64ull * p.stride_beats;
   if (d.harq_combine || d.harq_writeback) {
     job.harq_region = {d.harq_addr, d.harq_addr + stride * p.c};
-    monitor.harq_regions[job.id] = {job.harq_region, stride};
+    monitor.harq_regions[job.id] = {job.harq_region, stride, 64 * ceil_div(d.harq_span * 6ull, 512),
+                                    64 * ceil_div(p.new_span * 6ull, 512), d.harq_combine, d.harq_writeback};
   }
+  if (d.harq_writeback)
+    job.harq_beats.assign(p.c, std::vector<uint8_t>(ceil_div(p.new_span * 6ull, 512), Job::BeatNone));
   axi.read_windows.push_back({{d.llr_addr, d.llr_addr + d.coded_bits}, 1, job.id});
   if (d.harq_combine && job.expect_status != SFEC_STATUS_HARQ_DEP)
     for (uint32_t r = 0; r < p.c; r++)
@@ -260,6 +264,78 @@ void Env::completion_write(int, uint64_t address, uint8_t resp, bool issue) {
     return;
   }
   sim.fail("ID 0 write at 0x%010llx is in no completion ring", (unsigned long long)address);
+}
+
+// HARQ WRITE-BACK TRACKING
+// Jobs claim acknowledged HARQ bursts at completion, in ring order. A burst in the job's new
+// span belongs to it when no younger in-flight write-back job shares the region. Otherwise a
+// younger job may already have written beats this one skipped, so the data must also equal
+// this job's own image. A job that read an errored burst has no known image. It poisons its
+// region anyway, and it takes bursts in order until one repeats a beat it already holds,
+// because blocks pass the HARQ stage in job order.
+void Env::claim_harq_writes(Job& job) {
+  const auto& d = job.plan.desc;
+  const auto& p = job.plan;
+  if (!p.valid || !d.harq_writeback) return;
+  if (d.harq_combine && harq.blocks_combine({job.harq_region.lo, job.harq_region.hi})) {
+    job.errors.writeback_incomplete = true;
+    return;
+  }
+  bool shared = false;
+  for (Job* other : in_flight_[0])
+    shared = shared || (other != &job && !other->fetch_error && other->plan.valid && other->plan.desc.harq_writeback &&
+                        other->harq_region.overlaps(job.harq_region.lo, job.harq_region.hi));
+  bool unknown_image = job.errors.llr_read || job.errors.harq_read;
+  bool check_data = shared && !unknown_image;
+
+  std::map<uint64_t, const uint8_t*> image;
+  sfec::JobResult expected;
+  if (check_data) {
+    auto raw = desc_bytes(job.desc);
+    sfec::HarqState scratch = harq;
+    sfec::MemReader reader = [this](uint64_t address, uint8_t* data, size_t count) {
+      shadow.read_block(address, count, data);
+    };
+    expected = sfec::run_decode_job(raw.data(), job.index, reader, scratch, job.errors);
+    for (auto& write : expected.writes)
+      if (write.kind == sfec::MemWrite::Kind::Harq)
+        for (size_t offset = 0; offset < write.data.size(); offset += 64)
+          image[write.addr + offset] = &write.data[offset];
+  }
+
+  uint64_t stride = 64ull * p.stride_beats;
+  auto slot = [&](uint64_t beat) -> uint8_t* {
+    if (beat < job.harq_region.lo || beat >= job.harq_region.hi) return nullptr;
+    auto& block = job.harq_beats[(beat - job.harq_region.lo) / stride];
+    uint64_t index = (beat - job.harq_region.lo) % stride / 64;
+    return index < block.size() ? &block[index] : nullptr;
+  };
+  for (auto it = harq_log_.begin(); it != harq_log_.end();) {
+    bool inside = true, fresh = true, equal = true;
+    for (int beat = 0; beat < it->beats; beat++) {
+      uint64_t address = it->address + 64ull * beat;
+      uint8_t* state = slot(address);
+      inside = inside && state != nullptr;
+      fresh = fresh && state != nullptr && *state == Job::BeatNone;
+      if (check_data && state != nullptr) {
+        auto want = image.find(address);
+        equal = equal && want != image.end();
+        for (int k = 0; k < 64 && equal; k++)
+          if (it->strobe[beat] >> k & 1) equal = it->data[beat][k] == want->second[k];
+      }
+    }
+    if (inside && !fresh && shared && unknown_image) break;
+    if (!inside || !fresh || !equal) {
+      ++it;
+      continue;
+    }
+    for (int beat = 0; beat < it->beats; beat++)
+      *slot(it->address + 64ull * beat) = it->resp ? Job::BeatError : Job::BeatOkay;
+    it = harq_log_.erase(it);
+  }
+  for (auto& block : job.harq_beats)
+    for (uint8_t state : block)
+      if (state != Job::BeatOkay) job.errors.writeback_incomplete = true;
 }
 
 // POSTING AND SERVICE
@@ -377,6 +453,12 @@ void Env::complete(int r, const Completion& completion) {
 
 void Env::check_decode(Job& job, const Completion& completion) {
   auto raw = desc_bytes(job.desc);
+  claim_harq_writes(job);
+  // A region left unpoisoned must hold the new span, whatever else failed.
+  const auto& errors = job.errors;
+  if (job.plan.valid && job.plan.desc.harq_writeback && !errors.writeback_incomplete && !errors.llr_read &&
+      !errors.harq_read && !errors.harq_write)
+    job.harq_intact = true;
   sfec::MemReader reader = [this](uint64_t address, uint8_t* data, size_t count) {
     shadow.read_block(address, count, data);
   };
@@ -474,6 +556,7 @@ void Env::abandon_in_flight() {
     list.clear();
   }
   for (auto& job : jobs) job->errors = {};
+  harq_log_.clear();
   cpl_issued_.fill(0);
   halted.fill(false);
 }

@@ -29,6 +29,9 @@ struct Job {
   sfec::JobPlan plan;
   std::vector<Range> write_ranges;
   Range harq_region;
+  // HARQ write-back seen on the bus, per block and beat of the new span
+  enum BeatState : uint8_t { BeatNone, BeatOkay, BeatError };
+  std::vector<std::vector<uint8_t>> harq_beats;
   std::array<uint32_t, 16> record{};
 
   uint64_t key(const std::string& name, uint64_t fallback = 0) const;
@@ -85,11 +88,13 @@ class Env {
   void compare(const Job& job, const Range& range, const char* what);
   int owner_of_error(const ErrorRule& rule, bool write, int id, uint64_t address, int beats);
   void completion_write(int id, uint64_t address, uint8_t resp, bool issue);
+  void claim_harq_writes(Job& job);
 
   std::map<int, std::deque<Job*>> in_flight_;
   std::array<uint16_t, 4> cpl_issued_{};
   std::array<uint64_t, 4> halt_cycle_{};
   std::vector<std::pair<int, Range>> deferred_;
+  std::deque<WriteBurst> harq_log_;  // acknowledged ID 1 bursts no completed job has claimed
 };
 
 int run_test(Env& env, const std::string& name);

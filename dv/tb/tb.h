@@ -196,7 +196,7 @@ class AxiMemory : public Agent {
   std::vector<WriteWindow> read_windows;
   std::function<void(const ErrorRule&, bool write, int id, uint64_t address, int beats)> on_error;
   std::function<void(int id, uint64_t address, int beats)> on_write_issue;
-  std::function<void(int id, uint64_t address, int beats, uint8_t resp)> on_write_done;
+  std::function<void(const WriteBurst& burst)> on_write_done;
 
   uint64_t reads = 0;
   uint64_t writes = 0;
@@ -234,10 +234,14 @@ class AxiMonitor : public Agent {
   void sample() override;
   void reset() override;
 
-  // Job HARQ regions and block strides, by owner, for the read-after-write interlock check.
+  // HARQ regions of posted jobs, by owner, for the read-after-write interlock check
   struct HarqRegion {
     Range range;
     uint64_t stride = 64;
+    uint64_t read_bytes = 0;   // stored span of each block
+    uint64_t write_bytes = 0;  // new span of each block
+    bool combine = false;
+    bool writeback = false;
   };
   std::map<int, HarqRegion> harq_regions;
   std::vector<int> read_ids{0, 1, 2};
@@ -245,8 +249,8 @@ class AxiMonitor : public Agent {
   uint64_t harq_reads_checked = 0;
   uint64_t harq_reads_while_writing = 0;
   bool harq_write_outstanding(const Range& range) const {
-    for (auto& [write, issued] : harq_writes_)
-      if (range.overlaps(write.lo, write.hi)) return true;
+    for (auto& write : harq_writes_)
+      if (range.overlaps(write.range.lo, write.range.hi)) return true;
     return false;
   }
 
@@ -255,10 +259,16 @@ class AxiMonitor : public Agent {
     bool pending = false;
     uint64_t address = 0;
     uint32_t len = 0, size = 0, burst = 0, id = 0;
+    uint64_t since = 0;  // cycle VALID rose
+  };
+  struct HarqWrite {
+    Range range;
+    uint64_t presented = 0;
+    uint64_t accepted = 0;
   };
   void check_request(const char* name, const Channel& now, uint64_t address, uint32_t id,
                      uint32_t len, uint32_t size, uint32_t burst, bool write);
-  void check_harq_read(uint64_t address, uint32_t len);
+  void check_harq_read(uint64_t address, uint32_t len, bool first, bool accepted);
 
   Sim& sim_;
   Channel ar_, aw_;
@@ -269,9 +279,7 @@ class AxiMonitor : public Agent {
   std::deque<uint32_t> aw_lengths_;
   std::deque<uint32_t> w_counts_;
   uint32_t w_beats_ = 0;
-  std::vector<std::pair<Range, uint64_t>> harq_writes_;  // range and AW sequence number, awaiting B
-  uint64_t aw_sequence_ = 0;
-  std::map<uint64_t, uint64_t> block_epoch_;  // stride base to the AW sequence number at its first read
+  std::vector<HarqWrite> harq_writes_;  // accepted on AW, awaiting B
   std::deque<std::pair<int, Range>> aw_order_;
   bool ar_valid_before_ = false;
 };

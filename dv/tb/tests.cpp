@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstring>
 
 #include "env.h"
@@ -436,6 +437,48 @@ void test_late_payload_error(Env& env) {
   env.finish();
 }
 
+// SLVERR on block 0's first payload write of an eight-block write-back job. Blocks that pass
+// the HARQ stage after it skip their write-back, which poisons the region, so the combining
+// retransmission behind it fails with HARQ_DEP until a first transmission clears the region.
+void test_early_payload_error(Env& env) {
+  start(env);
+  Job& victim = env.job("bad");
+  expect(env, "bad", SFEC_STATUS_AXI_ERROR);
+  uint64_t out = victim.key("out_addr");
+  add_error(env, true, 2, {out, out + 1}, victim.id, 0, 2);
+  uint64_t error_cycle = 0, last_harq_write = 0;
+  Range region = harq_range(victim);
+  auto issue = env.axi.on_write_issue;
+  auto done = env.axi.on_write_done;
+  env.axi.on_write_issue = [&, issue, region](int id, uint64_t address, int beats) {
+    if (id == 1 && region.overlaps(address, address + 64ull * beats) && !victim.done) last_harq_write = env.sim.cycle;
+    issue(id, address, beats);
+  };
+  env.axi.on_write_done = [&, done](const WriteBurst& burst) {
+    if (burst.id == 2 && burst.resp && !error_cycle) error_cycle = env.sim.cycle;
+    done(burst);
+  };
+  env.run(env.sim.watchdog);
+  require_hit(env);
+
+  uint32_t blocks_written = 0;
+  for (auto& block : victim.harq_beats)
+    blocks_written += std::all_of(block.begin(), block.end(), [](uint8_t s) { return s == Job::BeatOkay; });
+  env.sim.note("payload error answered at cycle %llu, last HARQ write of job bad issued at cycle %llu, %u of %zu "
+               "blocks wrote back",
+               (unsigned long long)error_cycle, (unsigned long long)last_harq_write, blocks_written,
+               victim.harq_beats.size());
+  auto status = [](Job& job) { return job.record[0] >> 16 & 0xFF; };
+  if (!victim.errors.writeback_incomplete)
+    env.sim.fail("every block of job bad wrote back although its payload error was answered at cycle %llu; the case "
+                 "does not test a skipped write-back",
+                 (unsigned long long)error_cycle);
+  if (status(env.job("dep")) != SFEC_STATUS_HARQ_DEP)
+    env.sim.fail("job dep combined from a region whose write-back was cut short (status %u)", status(env.job("dep")));
+  if (status(env.job("after")) == SFEC_STATUS_HARQ_DEP) env.sim.fail("the first transmission did not clear the region");
+  env.finish();
+}
+
 void test_err_cpl_write(Env& env) {
   start(env, 3);
   env.set_memory_fast();
@@ -692,6 +735,7 @@ const std::vector<Entry> kTests = {
     {"rev2-own-read", test_own_read, 1500000},
     {"rev2-late-payload-error", test_late_payload_error, 1000000},
     {"rev2-rep-order", test_case, 400000},
+    {"rev2-payload-error-early", test_early_payload_error, 1500000},
 };
 
 }  // namespace

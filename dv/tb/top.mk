@@ -13,7 +13,8 @@ TOPTB_LIST := \
   mix-1:125 mix-2:126 mix-3:127 throughput:128 dr1-retx-latency:129 dr2-rv3-wrap:130 \
   dr2-e-above-3ncb:131 dr3-packed-rows:132 dr4-packed-error:133 dr5-poison-harq-write:134 \
   dr5-poison-llr-read:135 dr6-unequal-e:136 dr9-early-term:137 rev2-span:138 rev2-own-read:139 \
-  rev2-late-payload-error:140 rev2-rep-order:141 mix-errors:142
+  rev2-late-payload-error:140 rev2-rep-order:141 mix-errors:142 \
+  rev2-payload-error-early:143
 
 TOPTB_NAMES   := $(foreach t,$(TOPTB_LIST),$(firstword $(subst :, ,$(t))))
 TOPTB_TARGETS := $(addprefix test-top-,$(TOPTB_NAMES))

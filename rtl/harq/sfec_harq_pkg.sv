@@ -4,10 +4,10 @@ package sfec_harq_pkg;
 
   // BUFFERS AND LIMITS
   localparam int unsigned ReadBufferBeats = 128;
-  // A combining block's write-back is held until its last read is issued, and with the
-  // 128-beat read credit a 297-beat block gets there only after up to 167 write-back beats
-  // are packed here (the DMA's 16 HARQ slots of 16 beats carry all 128 reads in flight).
-  // That takes two rows of 128-word macros, so all 256 words are used.
+  // A combining block's write-back is held until its last read is answered. A 297-beat
+  // block packs up to 167 write beats before that read can even be requested, and the
+  // buffer holds them all. If it fills while the read is in flight only the merge waits,
+  // because every requested read beat already has room in the read buffer.
   localparam int unsigned WriteBufferBeats = 256;
   localparam int unsigned MaxWriteBursts = 32;
   localparam int unsigned WriteRunSlots = 4;

@@ -44,6 +44,7 @@ module sfec_harq_reader
   /* verilator lint_on UNUSEDSIGNAL */
   logic                            tag_valid;
   job_tag_t                        burst_job;
+  logic                            burst_ends_block;
 
   // BURSTS
   sfec_burst_split u_split (
@@ -82,8 +83,6 @@ module sfec_harq_reader
   assign request = harq_rd.req_valid && harq_rd.req_ready;
   assign burst_ready = harq_rd.req_ready && room;
 
-  // The block's write-back may start once its last read is requested
-  assign reads_done_valid = request && burst_last && paired_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -98,19 +97,24 @@ module sfec_harq_reader
   // A run is taken while the previous run's data is still in flight, so each burst keeps
   // its own job tag until its last beat returns.
   sfec_fifo #(
-      .Width(JobTagWidth),
+      .Width(JobTagWidth + 1),
       .Depth(ReadBufferBeats)
   ) u_burst_jobs (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (request),
       .in_ready (tag_ready),
-      .in_data  (job_q),
+      .in_data  ({burst_last && paired_q, job_q}),
       .out_valid(tag_valid),
       .out_ready(harq_rd.rsp_valid && harq_rd.rsp_last),
-      .out_data (burst_job),
+      .out_data ({burst_ends_block, burst_job}),
       .count    (tag_count)
   );
+
+  // The block's write-back may start once its last read has been answered. A request
+  // accepted here can still wait in the DMA's AR queue while a later AW goes out, so the
+  // returned data is the first proof that memory has taken the read.
+  assign reads_done_valid = harq_rd.rsp_valid && harq_rd.rsp_last && tag_valid && burst_ends_block;
 
   assign harq_rd.rsp_ready = rst_n;
   assign read_error_valid = harq_rd.rsp_valid && harq_rd.rsp_error && tag_valid;

@@ -14,7 +14,8 @@ module sfec_ldcore_chk
     input logic                   wr_valid,
     input logic [ColumnWidth-1:0] wr_column,
     input logic                   hd_valid,
-    input logic                   et_valid
+    input logic                   et_valid,
+    input logic                   bank_write
 );
 
   // A write reaches the bank four cycles after its command, so a read of the same column
@@ -81,6 +82,10 @@ module sfec_ldcore_chk
       load_valid && (outstanding != '0) |-> load_bank != decode_bank)
   else $error("bank loaded while the engine decodes it");
 
+  a_bank_write_commanded :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_write == recent_valid[WriteWindow-2])
+  else $error("bank write not four cycles after a write command");
+
   a_controls_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       {load_valid, rd_valid, wr_valid, hd_valid, et_valid}
@@ -101,5 +106,6 @@ bind sfec_ldcore sfec_ldcore_chk u_ldcore_chk (
     .wr_valid   (eng.wr_valid),
     .wr_column  (eng.wr_column),
     .hd_valid   (eng.hd_valid),
-    .et_valid   (eng.et_valid)
+    .et_valid   (eng.et_valid),
+    .bank_write (write_valid_4)
 );

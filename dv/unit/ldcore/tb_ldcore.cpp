@@ -39,6 +39,7 @@ struct Options {
   bool measure = false;
   uint64_t reset_at = 0;  // cycle of a reset in mid-traffic, after which every block is sent again
   uint64_t timeout = 2000000;
+  uint64_t progress_limit = 100000;  // cycles without a returned block
 };
 
 std::vector<Block> read_cases(const std::string& path) {
@@ -281,7 +282,8 @@ int Harness::run() {
   std::uniform_real_distribution<double> uniform(0.0, 1.0);
   drive_stream(false);
   bool reset_done = options_.reset_at == 0;
-  while (received_ < blocks_.size() && cycle_ < options_.timeout) {
+  while (received_ < blocks_.size() && cycle_ < options_.timeout &&
+         cycle_ - last_eop_ < options_.progress_limit) {
     if (!reset_done && cycle_ >= options_.reset_at) {
       reset_in_traffic();
       reset_done = true;
@@ -334,8 +336,9 @@ int Harness::run() {
   dut_->final();
 
   if (received_ < blocks_.size()) {
-    std::printf("ERROR timeout after %lu cycles: %u of %zu blocks returned\n", static_cast<unsigned long>(cycle_),
-                received_, blocks_.size());
+    std::printf("ERROR timeout after %lu cycles, %lu since the last returned block: %u of %zu blocks returned\n",
+                static_cast<unsigned long>(cycle_), static_cast<unsigned long>(cycle_ - last_eop_), received_,
+                blocks_.size());
     ++errors_;
   }
   if (done_pulses_ != received_) {
@@ -376,6 +379,7 @@ int main(int argc, char** argv) {
     else if (arg.rfind("--gap=", 0) == 0) options.gap = std::stod(value("--gap="));
     else if (arg.rfind("--stall=", 0) == 0) options.stall = std::stod(value("--stall="));
     else if (arg.rfind("--timeout=", 0) == 0) options.timeout = std::stoull(value("--timeout="));
+    else if (arg.rfind("--progress-limit=", 0) == 0) options.progress_limit = std::stoull(value("--progress-limit="));
     else if (arg == "--measure") options.measure = true;
     else if (arg.rfind("--reset-at=", 0) == 0) options.reset_at = std::stoull(value("--reset-at="));
   }

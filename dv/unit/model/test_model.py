@@ -575,11 +575,43 @@ def test_job_semantics():
 
     desc, _ = zero_tb_job(sim, 2000, 0, flags=dict(harq_writeback=True), harq_addr=region0 + 0x40)
     result = sim.run_job(desc, errors=model.ERROR_PAYLOAD_WRITE)
-    check(result["status"] == 3 and not result["poisoned"], "payload write error poisons nothing")
+    check(result["status"] == 3 and not result["poisoned"] and sim.harq_regions() == [(region0, region0 + region_size)],
+          "payload write error after a whole write-back poisons nothing, partial cover clears nothing")
+
+    desc, _ = zero_tb_job(sim, 2000, 0, flags=dict(harq_combine=True, harq_writeback=True, harq_span=100),
+                          harq_addr=0x3000000)
+    result = sim.run_job(desc, errors=model.ERROR_PAYLOAD_WRITE)
+    check(result["status"] == 3 and not result["poisoned"] and len(sim.harq_regions()) == 1,
+          "combining job with a late payload error neither poisons nor clears")
 
     desc, _ = zero_tb_job(sim, 2000, 0, flags=dict(harq_writeback=True), harq_addr=region0)
     result = sim.run_job(desc)
     check(result["status"] == 0 and sim.harq_regions() == [], "a clean write-back clears the region")
+
+    # Skipped write-back after an early payload error
+    desc, p = zero_tb_job(sim, 39976, 0, flags=dict(harq_writeback=True), harq_addr=0x2000000)
+    region = (0x2000000, 0x2000000 + 64 * p["c"] * p["stride_beats"])
+    result = sim.run_job(desc, errors=model.ERROR_PAYLOAD_WRITE | model.WRITEBACK_INCOMPLETE)
+    check(p["c"] > 1 and result["status"] == 3 and result["poisoned"] and sim.harq_regions() == [region],
+          "payload error with skipped write-back poisons")
+    desc, _ = zero_tb_job(sim, 39976, 0, flags=dict(harq_combine=True, harq_writeback=True, harq_span=100),
+                          harq_addr=0x2000000)
+    check(sim.run_job(desc, errors=model.WRITEBACK_INCOMPLETE)["status"] == 5 and sim.harq_regions() == [region],
+          "HARQ_DEP job writes nothing and adds no entry")
+    desc, _ = zero_tb_job(sim, 39976, 0, flags=dict(harq_writeback=True), harq_addr=0x2000000)
+    result = sim.run_job(desc, errors=model.ERROR_PAYLOAD_WRITE)
+    check(result["status"] == 3 and not result["poisoned"] and sim.harq_regions() == [],
+          "payload error after a whole write-back still clears")
+    result = sim.run_job(desc, errors=model.WRITEBACK_INCOMPLETE)
+    check(result["poisoned"] and sim.harq_regions() == [region], "skipped write-back alone poisons")
+    result = sim.run_job(desc, errors=model.ERROR_HARQ_WRITE)
+    check(result["poisoned"] and sim.harq_regions() == [region, region],
+          "failed write-back adds an entry and clears none")
+    desc, _ = zero_tb_job(sim, 39976, 0, harq_addr=0x2000000)
+    result = sim.run_job(desc, errors=model.ERROR_PAYLOAD_WRITE | model.WRITEBACK_INCOMPLETE)
+    check(not result["poisoned"] and len(sim.harq_regions()) == 2, "no write-back, no poison and no clear")
+    desc, _ = zero_tb_job(sim, 39976, 0, flags=dict(harq_writeback=True), harq_addr=0x2000000)
+    check(sim.run_job(desc)["status"] == 0 and sim.harq_regions() == [], "a clean write-back clears both entries")
 
     desc, _ = zero_tb_job(sim, 2000, 0, flags=dict(harq_combine=True, harq_writeback=True, harq_span=100),
                           harq_addr=region0)

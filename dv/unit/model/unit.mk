@@ -2,7 +2,7 @@ PYTHON ?= python3
 
 MODEL_DIR := dv/model
 MODEL_UNIT_DIR := dv/unit/model
-MODEL_BUILD := build/model
+MODEL_BUILD := $(BUILD)/model
 MODEL_SRCS := $(wildcard $(MODEL_DIR)/*.cpp)
 MODEL_OBJS := $(patsubst $(MODEL_DIR)/%.cpp,$(MODEL_BUILD)/obj/%.o,$(MODEL_SRCS))
 

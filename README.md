@@ -92,3 +92,43 @@ customer's.
 The BLER points use 1,400 frames per point on the py3gpp side, good to about
 ±0.05 dB, so the BG2 R = 0.9 figure sits at the edge of the target. `make bler`
 is not part of CI.
+
+## Known issues
+
+Each line is a missing feature, a missed or unmeasured target, or a weakness found
+by a test, a probe or by reading the design.
+
+- The LDPC encode path (encode side of `sfec_tbcrc`, `sfec_ldenc`) is not built.
+  Ring 1 completes every descriptor with UNSUPPORTED, and no encoder output is
+  compared with py3gpp yet.
+- The polar decode path (`sfec_pfront`, `sfec_pscl`) is not built. Ring 2 completes
+  with UNSUPPORTED, and the 4,096-cycle SCL target and the UCI BLER targets are not
+  measured. The path-metric rule for it is already in the interface specification.
+- The polar encoder (`sfec_penc`) is not built. Ring 3 completes with UNSUPPORTED.
+- Coverage and formal targets are not in CI yet. They join once every unit runs at
+  the top level.
+- `make pnr` and the gate-level test from X have not been run. Timing figures are
+  after synthesis and before placement, with no wire parasitics.
+- HARQ combining costs about 670 cycles per block at 200-cycle latency, because a
+  block's stored values are read only after the previous block's write-back is
+  acknowledged. Retransmissions therefore decode more slowly than first
+  transmissions. No target covers them.
+- A combining block with more than 128 stored beats holds its write-back until its
+  last read is issued, which costs up to about 250 more cycles when the W channel is
+  slow.
+- The planner needs about 72 cycles for a single-block TB without LBRM and about 200
+  for a multi-block TB with LBRM, so a stream of tiny TBs is limited to one TB per
+  72 cycles.
+- Rate recovery reads the LLRs block by block, so a beat shared by two blocks is
+  fetched twice.
+- The DR-1 test runs with descriptor traffic only on rings 1 to 3, since their
+  pipelines are not built.
+- The engine busy counters include read-out cycles that wait for room in the output
+  buffer.
+- The BG2 R = 0.9 BLER gap (+0.24 dB) is within the 0.25 dB target by less than the
+  ±0.05 dB uncertainty of the py3gpp points.
+- py3gpp 0.6.0 has defects that the test generators work around and state where they
+  do: `nrLDPCEncode` fails for BG2 with Z ≤ 64, `nrRateMatchLDPC` takes one layer and
+  no limited Ncb, `nrRateRecoverLDPC` fails when E is a multiple of the buffer length,
+  and `nrCRCEncode` is too slow for blocks over 20,000 bits (a table CRC checked
+  against it on a prefix is used there).
