@@ -65,12 +65,18 @@ command:
 make ci
 ```
 
-It runs `make lint` (Verilator `-Wall` and slang on the whole design), `make elab`
-(Yosys reads the design and checks for latches, loops and undriven or multiply driven
-nets) and `make test` (unit and top-level tests, ending with a line of passed and
-failed counts). Single tests run as `make test-<name>`, for example `make
-test-top-dec-multi`. `make synth` runs the OpenROAD flow's synthesis for ASAP7 and is
-not part of CI.
+It builds the simulation models, then runs under one test runner `make lint`
+(Verilator `-Wall` and slang on the whole design), `make elab` (Yosys reads the
+design and checks for latches, loops and undriven or multiply driven nets), every
+unit and top-level test, and each unit's share of the planted faults. It ends with a
+line of passed and failed counts. Tests that fail today would be listed in
+`dv/known_failures.txt`, which is empty. Single tests run as `make test-<name>`, for
+example `make test-top-dec-multi`; `make test` runs them all. `make synth`
+and `make bler` are not part of CI.
+
+The design is described in `doc/design.rst`, its ports, registers and numeric rules
+in `doc/interface.rst`, the verification in `doc/verification.rst` and the design
+review in `doc/design_review.rst`.
 
 ## Measured results
 
@@ -79,9 +85,9 @@ customer's.
 
 | Measure | Target | Measured | Run |
 | --- | --- | --- | --- |
-| Decoded throughput, 200 BG1 blocks, Z = 384, five rows, Qm = 4, 8 iterations, ET off, first transmissions with write-back, 200-cycle read latency | 4.0 Gb/s | 6.29 Gb/s at 333 MHz (200 blocks in 89,180 cycles) | `make test-top-throughput` |
-| Engine busy in the same run | 85% each | 97.9% and 97.9% | `make test-top-throughput` |
-| Engine cycles per block and per iteration in the same run | | 873 and 109 | `make test-top-throughput` |
+| Decoded throughput, 200 BG1 blocks, Z = 384, five rows, Qm = 4, 8 iterations, ET off, first transmissions with write-back, 200-cycle read latency | 4.0 Gb/s | 6.66 Gb/s at 333 MHz (200 blocks in 84,275 cycles) | `make test-top-throughput` |
+| Engine busy in the same run | 85% each | 97.8% and 97.8% | `make test-top-throughput` |
+| Engine cycles per block and per iteration in the same run | | 824 and 103 | `make test-top-throughput` |
 | Engine alone, same block | | 824 busy cycles, 97.8 per iteration | `make test-ldcore` |
 | Rate recovery, BG1 Z = 384, E = 9,600 | | 325 cycles per block | `make test-ldrr` |
 | BLER 1e-2 gap of the bit-exact model to py3gpp's floating-point decoder, 8 iterations, BG1 R = 1/3, 1/2, 0.9 | 0.25 dB | −0.17, −0.07, +0.03 dB | `make bler` |
@@ -92,6 +98,31 @@ customer's.
 The BLER points use 1,400 frames per point on the py3gpp side, good to about
 ±0.05 dB, so the BG2 R = 0.9 figure sits at the edge of the target. `make bler`
 is not part of CI.
+
+### Planted faults
+
+The table `dv/mutants/mutants.tsv` holds 30 one-line faults drawn with `shuf` over
+the units, 15 in control logic and 15 in data paths. They are deliberate test bugs,
+applied one at a time to a copy of the tree, never to the product. Of the 30, 26
+are caught by their unit's test, M05 and M06 are proved equivalent by eqy, and M18
+and M30 are waived as equivalent with the reasons in `dv/mutants/waivers.tsv`.
+`make mutants` runs them all and CI runs each unit's share.
+
+### Synthesis
+
+Yosys and OpenROAD on ASAP7 at the slow corner, 3.0 ns clock, after synthesis and
+before placement, so without wire parasitics and with an ideal clock. Each unit is
+synthesized alone with its interface ports at the top.
+
+| Unit | Cells | Area (um2) | Worst setup slack | Run |
+| --- | --- | --- | --- | --- |
+| `sfec_ldrr` | 110,358 | 29,082 | +954 ps | `make synth SFEC_TOP=sfec_ldrr` |
+| `sfec_host` | 83,410 | 11,526 | +818 ps | `make synth SFEC_TOP=sfec_host` |
+| `sfec_tbcrc` | 80,570 | 13,092 | +1,129 ps | `make synth SFEC_TOP=sfec_tbcrc` |
+| `sfec_dma` | 57,075 | 16,825 | +633 ps after sizing | `make synth SFEC_TOP=sfec_dma` |
+
+`sfec_harq`, the engines and the full-size `sfec_top` have not been timed by a
+`make synth` run yet.
 
 ## Known issues
 
@@ -108,7 +139,10 @@ by a test, a probe or by reading the design.
 - Coverage and formal targets are not in CI yet. They join once every unit runs at
   the top level.
 - `make pnr` and the gate-level test from X have not been run. Timing figures are
-  after synthesis and before placement, with no wire parasitics.
+  after synthesis and before placement, with no wire parasitics, and `sfec_harq`,
+  the engines and the full-size top have not been timed.
+- `sfec_harq` has no rows in the planted-fault table yet. Its rows join in a later
+  draw, which only adds rows.
 - HARQ combining costs about 670 cycles per block at 200-cycle latency, because a
   block's stored values are read only after the previous block's write-back is
   acknowledged. Retransmissions therefore decode more slowly than first
