@@ -684,7 +684,7 @@ rows in increasing order. For row m and every circulant c of the row, for every
 lane:
 
 - Q_c = sat127(A − R_old,c), with A read at the circulant's codeword bit.
-- Over the row, min1 and min2 are the smallest and second smallest |Q_c| (min2 is
+- Over the row, min1 and min2 are the smallest and second smallest magnitudes of Q_c (min2 is
   127 when the row has one circulant) and S is the XOR of the signs (a value is
   negative when below zero).
 - The new magnitude is min(31, floor(3·M/4)), where M is min2 for the circulant
