@@ -372,9 +372,44 @@ Ring 0, LDPC decode
 Ring 1, LDPC encode
 ~~~~~~~~~~~~~~~~~~~
 
-Words 0 to 4 are as in ring 0, without ``max_iter``, ``early_term`` and the HARQ
-flags. Words 6 and 7 hold ``in_addr``, the byte address of the A payload bits, and
-words 8 and 9 hold ``out_addr``, the byte address of the G coded bits.
+Words 0 to 4 have the layout of ring 0. ``max_iter``, ``early_term``, ``harq_combine``
+and ``harq_writeback`` are reserved.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 0
+     - [15:0]
+     - ``cookie``
+     - returned in the completion
+   * - 1
+     - [20:0]
+     - ``tbs``
+     - transport block size A in bits
+   * - 2
+     - [0], [7:4], [10:8], [13:12], [27]
+     - ``base_graph``, ``qm``, ``layers``, ``rv``, ``lbrm_enable``
+     - as in ring 0
+   * - 3
+     - [31:0]
+     - ``coded_bits``
+     - G, the number of coded bits of the transport block
+   * - 4
+     - [31:0]
+     - ``tbs_lbrm``
+     - TBS_LBRM, used when ``lbrm_enable`` is set
+   * - 6, 7
+     - [31:0], [7:0]
+     - ``in_addr``
+     - byte address of the A payload bits
+   * - 8, 9
+     - [31:0], [7:0]
+     - ``out_addr``
+     - byte address of the G coded bits
 
 Ring 2, polar decode
 ~~~~~~~~~~~~~~~~~~~~
@@ -546,6 +581,77 @@ LDPC decode result
      - ``cb_crc_ok``
      - bit r (word 5 + r/32, bit r mod 32) is set when block r's CRC passed
 
+LDPC encode result
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 2
+     - [15:8]
+     - ``num_cb``
+     - C
+
+Polar decode result
+~~~~~~~~~~~~~~~~~~~
+
+Segment fields of a job with one segment are zero for segment 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 2
+     - [1:0]
+     - ``num_seg``
+     - number of segments, 1 or 2
+   * - 2
+     - [4], [5]
+     - ``seg_crc_ok``
+     - the chosen path of segment 0 (bit 4) or 1 (bit 5) passed its CRC
+   * - 2
+     - [11:8]
+     - ``log2_n``
+     - n of the mother code, the same for both segments
+   * - 3 + s
+     - [9:0]
+     - ``metric``
+     - final path metric of the chosen path of segment s
+   * - 3 + s
+     - [19:16]
+     - ``crc_paths``
+     - number of surviving paths of segment s whose CRC passed, 0 to 8
+   * - 3 + s
+     - [30:20]
+     - ``k``
+     - K_r of segment s, payload and CRC bits
+
+Polar encode result
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Meaning
+   * - 2
+     - [3:0]
+     - ``log2_n``
+     - n of the mother code
+   * - 2
+     - [23:16]
+     - ``k``
+     - K, padded payload and CRC bits
+
 Memory formats
 --------------
 
@@ -715,11 +821,173 @@ Two jobs whose output buffers overlap write in an order that is not defined. A j
 whose LLR buffer overlaps an output or HARQ buffer of an earlier job reads either
 value.
 
-Polar jobs
-----------
+LDPC encode job
+---------------
 
-Path metrics in the list decoder are 10-bit unsigned and saturate at 1,023. After
-every metric update, frozen bits included, the smallest surviving metric is
-subtracted from every path. Candidate metrics are formed at 12 bits and saturated
-to 10 bits after that subtraction, so the differences between surviving paths are
-kept.
+An encode job reads A payload bits from ``in_addr``, attaches the TB CRC, segments
+the transport block, encodes every block and writes G coded bits to ``out_addr``.
+Segmentation, lifting size, fillers, Ncb, E_r, k0 and the bit interleaver are those of
+the decode job (Segmentation and rate matching, above), so an encoded TB fed back as
+LLRs of the same descriptor fields decodes.
+
+- The TB CRC is CRC24A when A > 3,824, else CRC16, as in TS 38.212 section 5.1. When
+  C > 1 every block carries CRC24B over its K' − 24 TB bits.
+- Filler bits are zero for encoding. Each block is encoded with the parity-check
+  matrix of its base graph and Z (TS 38.212 section 5.3.2), giving codeword bits 0 to
+  N + 2Z − 1, of which bits 0 to 2Z − 1 are not transmitted.
+- Block r selects E_r bits from circular-buffer position k0 upwards, skipping filler
+  positions and wrapping at Ncb, and interleaves them with Qm rows. The coded bits of
+  all blocks are written as one G-bit sequence, block 0 first.
+
+Descriptor checks
+~~~~~~~~~~~~~~~~~
+
+An encode job completes with INVALID_PARAM, touching no memory but its completion
+slot, when any check of the decode job fails that does not involve ``max_iter`` or
+the HARQ fields.
+
+Outcome
+~~~~~~~
+
+An error response on the payload read or the coded-bit write completes the job with
+AXI_ERROR. The coded-bit buffer may then hold any mix of old and new data. Otherwise
+the status is OK.
+
+Polar decode job
+----------------
+
+A polar decode job decodes one UCI message of A bits (12 ≤ A ≤ 1,706) from E
+channel LLRs, following TS 38.212 sections 5.2.1, 5.3.1, 5.4.1 and 6.3.1 for UCI on
+PUCCH and PUSCH. Payload sizes below 12 use other codes and are not carried.
+
+Segmentation and code construction
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Two segments are used (C = 2) when A ≥ 1,013, or when A ≥ 360 and E ≥ 1,088.
+  Otherwise C = 1.
+- A' = C·ceil(A/C). With two segments and odd A, one zero is placed in front of the
+  payload, and segment r carries bits r·A'/C to (r + 1)·A'/C − 1 of that sequence.
+- L = 6 (CRC6) when A ≤ 19, else 11 (CRC11). K_r = A'/C + L and E_r = floor(E/C).
+  With odd E and two segments the last LLR is not used.
+- The LLRs of segment r start at byte ``llr_addr`` + r·E_r.
+- N, the pre-frozen set and the information set follow TS 38.212 sections 5.3.1
+  and 5.3.1.2 with n_max = 10, I_IL = 0 and the 1,024-entry reliability sequence.
+- When A ≤ 19 there are n_PC = 3 parity-check bits. n_PC^wm = 1 when
+  E_r − K_r + 3 > 192 (E > 195 + A), else 0. The PC bits and the information bits
+  together take the K_r + 3 most reliable positions that are not pre-frozen.
+  The n_PC − n_PC^wm PC bits are placed on the least reliable of them, and the
+  n_PC^wm PC bit on the position of smallest row weight among the K_r most reliable
+  of them, the more reliable one on a tie. The row weight of position i is 2 to
+  the number of ones in i.
+- Rate matching uses the sub-block interleaver of section 5.4.1.1 and the triangular
+  channel interleaver of section 5.4.1.3 (I_BIL = 1). Bit selection repeats when
+  E_r ≥ N, punctures when K_r/E_r ≤ 7/16, and shortens otherwise.
+
+A job completes with INVALID_PARAM, touching no memory but its completion slot, when
+A is below 12 or above 1,706, or when a segment has E_r < K_r + n_PC.
+
+Rate recovery
+~~~~~~~~~~~~~
+
+Each LLR x is clamped to −31..31 on entry, as on the LDPC path. The channel
+deinterleaver puts every LLR back at its rate-matching output index k (0 to
+E_r − 1). The LLR of index k is added to circular-buffer position k mod N (repetition),
+k + N − E_r (puncturing) or k (shortening), in increasing k, starting from zero and
+saturating to −31..31 after every addition. Punctured positions (0 to N − E_r − 1)
+read 0 and shortened positions (E_r to N − 1) read +31. The decoder input λ_j for
+codeword bit j is the value of the circular-buffer position that the sub-block
+interleaver maps codeword bit j to.
+
+Successive-cancellation list decoding
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The decoder keeps up to eight paths with L = 8. Every rule below is exact, because
+the reference model must match the list of paths, the chosen path and its metric.
+
+LLRs inside the decoding tree are 8-bit and saturate to −127..127. A value is
+negative when below zero, and its hard decision h is 1 when it is negative, else 0.
+A node of size 2m with LLRs α_0 to α_2m−1 gives its left child
+α_l,i = f(α_i, α_i+m) and, once the left child's partial sums β_l are known, its
+right child α_r,i = g(α_i, α_i+m, β_l,i), for i below m. The node's partial sums are
+β_i = β_l,i XOR β_r,i and β_i+m = β_r,i. The root has size N and α_j = λ_j.
+
+- f(a, b) has magnitude min(|a|, |b|) and is negative when exactly one of a and b is
+  negative (a zero magnitude gives 0).
+- g(a, b, 0) = sat(b + a) and g(a, b, 1) = sat(b − a).
+
+Positions 0 to N − 1 are frozen, information or PC bits. Starting at the root, a node
+is decoded as a single node when one of these holds, and is split into its two
+children otherwise:
+
+- rate-0: every position of the node is frozen (any size, including one);
+- rate-1: the node has 2 to 64 positions, every one an information bit, and the code
+  has no PC bits;
+- leaf: the node has one position (an information or PC bit).
+
+A code with PC bits therefore has no rate-1 nodes. A subtree that holds a PC bit is
+always split down to the PC bit's leaf.
+
+Each path has a metric. Decoding starts with one path, numbered 0, with metric 0. A
+decision that differs from the hard decision of its LLR adds the LLR's magnitude to
+the metric.
+
+- Frozen leaf and rate-0 node: every bit is 0. Every path adds the sum of |α_i| over
+  the node's negative α_i.
+- PC leaf: every path takes its PC register's bit (below) and adds |α| when that bit
+  differs from h. Paths are not forked.
+- Information leaf: each of the P current paths forks into candidates for u = 0 and
+  u = 1, numbered 2p + u for path p, the one that differs from h adding |α|.
+- Rate-1 node of size m: each path takes β_i = h(α_i) with no cost. It then orders
+  its positions by increasing |α_i|, lower i first on equal magnitudes, and for
+  step t = 0 to min(7, m) − 1 every current path forks into candidate 2p (keep)
+  and candidate 2p + 1, which flips β at the path's t-th position of that order and
+  adds its |α|. A path created at step t keeps its parent's order for later steps.
+
+After each fork the 2P candidates are ranked by metric, lower candidate number first
+on equal metrics. The first min(2P, 8) survive and become paths 0 to min(2P, 8) − 1
+in rank order. Metrics are formed at 12 bits, adding a cost to a 10-bit metric and
+saturating at 4,095. After every metric update (every leaf, rate-0 node and rate-1
+step), the smallest metric of the surviving paths is subtracted from every path and
+each result saturates at 1,023.
+
+Each path has a 5-bit PC register y_0 to y_4, zero at the start. For every position
+i in increasing order the register rotates (y_0 takes y_1, y_1 takes y_2, y_2 takes
+y_3, y_3 takes y_4, y_4 takes the old y_0). Then an information bit u sets y_0 to
+y_0 XOR u, and a PC bit takes the value y_0. Frozen positions only rotate. A forked
+candidate inherits its parent's register.
+
+At the end, each path's information bits (the u values at the information
+positions, in increasing order) are checked with the segment's CRC. The chosen path
+is the lowest-numbered path of smallest metric among those whose CRC passes, or
+the lowest-numbered path of smallest metric when none passes. Its information bits
+are the segment's output.
+
+Output and outcome
+~~~~~~~~~~~~~~~~~~
+
+The payload is the first A'/C bits of each segment's output, segment 0 first,
+without the zero placed in front of an odd payload. Its A bits are written to
+``out_addr`` as a bit sequence. The status is CRC_FAIL when the chosen path of any
+segment failed its CRC, and AXI_ERROR when the LLR read or the payload write received
+an error response.
+
+Polar encode job
+----------------
+
+A polar encode job encodes one DCI (``pbch`` = 0) or one PBCH payload (``pbch`` = 1)
+taken from the descriptor, following TS 38.212 sections 7.3 and 7.1.4 to 7.1.5 with
+n_max = 9, I_IL = 1, n_PC = 0 and I_BIL = 0.
+
+- A DCI of fewer than 12 bits has zeros appended up to 12 bits. A' is the padded size.
+- DCI: the 24 CRC24C parity bits are computed over 24 ones followed by the A' payload
+  bits, and the RNTI (bit 15 first) is XORed onto the last 16 of them. PBCH: the
+  CRC24C parity bits are computed over the 32 payload bits as given. The PBCH payload
+  interleaver is left to software.
+- K = A' + 24. The CRC interleaver of TS 38.212 section 5.3.1.1 (K_max = 164), the
+  polar code of section 5.3.1 and the rate matching of section 5.4.1 follow, with
+  repetition, puncturing or shortening.
+- The E coded bits are written to ``out_addr`` as a bit sequence.
+
+A job completes with INVALID_PARAM, touching no memory but its completion slot, when
+a DCI has A = 0 or A > 140, a PBCH has A ≠ 32, or E < K or E > 1,728. An error
+response on the coded-bit write completes it with AXI_ERROR. Otherwise the status is OK.

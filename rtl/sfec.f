@@ -12,6 +12,7 @@ rtl/intf/sfec_llr_if.sv
 rtl/intf/sfec_hd_if.sv
 rtl/intf/sfec_evt_if.sv
 rtl/intf/sfec_status_if.sv
+rtl/intf/sfec_polar_if.sv
 -f rtl/host/host.f
 -f rtl/dma/dma.f
 -f rtl/tbcrc/tbcrc.f

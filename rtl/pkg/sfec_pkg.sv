@@ -291,4 +291,70 @@ package sfec_pkg;
     EVT_HARQ_DONE        = 3'd4
   } job_event_e;
 
+  // POLAR LIMITS AND WIDTHS
+  localparam int unsigned PolarMaxLog2N = 10;
+  localparam int unsigned PolarLog2NWidth = 4;
+  localparam int unsigned PolarPosWidth = 11;  // 0 to 1,024 positions
+  localparam int unsigned PolarBeatPositions = 32;
+  localparam int unsigned PolarResultBits = 64;
+  localparam int unsigned PolarTreeLlrWidth = 8;
+  localparam int signed PolarTreeLlrMax = 127;
+  localparam int unsigned PathMetricWidth = 10;
+  localparam int unsigned PolarListSize = 8;
+  localparam int unsigned PolarPayloadMax = 1706;
+  localparam int unsigned PolarEncodePayloadMax = 140;
+
+  typedef enum logic [1:0] {
+    POLAR_FROZEN = 2'd0,
+    POLAR_INFO   = 2'd1,
+    POLAR_PC     = 2'd2
+  } polar_kind_e;
+
+  // One codeword for the list decoder. Fields are constant over the codeword's beats.
+  typedef struct packed {
+    logic [PolarLog2NWidth-1:0] log2_n;
+    logic [PolarPosWidth-1:0]   info_bits;  // K, payload and CRC bits, PC bits excluded
+    logic                       crc11;      // CRC11, else CRC6
+    logic                       has_pc;
+  } polar_cw_t;
+
+  // Polar decode result, words 2 to 9
+  typedef struct packed {
+    logic [159:0] reserved_w5;
+    logic         reserved_w4_31;
+    logic [10:0]  seg1_k;
+    logic [3:0]   seg1_crc_paths;
+    logic [5:0]   reserved_w4_10;
+    logic [9:0]   seg1_metric;
+    logic         reserved_w3_31;
+    logic [10:0]  seg0_k;
+    logic [3:0]   seg0_crc_paths;
+    logic [5:0]   reserved_w3_10;
+    logic [9:0]   seg0_metric;
+    logic [19:0]  reserved_w2_12;
+    logic [3:0]   log2_n;
+    logic [1:0]   reserved_w2_6;
+    logic         seg1_crc_ok;
+    logic         seg0_crc_ok;
+    logic [1:0]   reserved_w2_2;
+    logic [1:0]   num_seg;
+  } polar_dec_result_t;
+
+  // Polar encode result, words 2 to 9
+  typedef struct packed {
+    logic [223:0] reserved_w3;
+    logic [7:0]   reserved_w2_24;
+    logic [7:0]   k;
+    logic [11:0]  reserved_w2_4;
+    logic [3:0]   log2_n;
+  } polar_enc_result_t;
+
+  // LDPC encode result, words 2 to 9
+  typedef struct packed {
+    logic [223:0] reserved_w3;
+    logic [15:0]  reserved_w2_16;
+    logic [7:0]   num_cb;
+    logic [7:0]   reserved_w2_0;
+  } ldpc_enc_result_t;
+
 endpackage
