@@ -1,0 +1,207 @@
+// Handshake, ownership and write-ordering rules of the LDPC encoder.
+module sfec_ldenc_chk
+  import sfec_pkg::*;
+  import sfec_ldenc_pkg::*;
+(
+    input logic                           clk,
+    input logic                           rst_n,
+    // PORTS
+    input logic                           cmd_valid,
+    input logic                           cmd_ready,
+    input logic                           word_ready,
+    input logic                           done_valid,
+    input logic                           done_ready,
+    input logic                           done_error,
+    input logic                           aw_valid,
+    input logic                           aw_ready,
+    input beat_addr_t                     aw_addr,
+    input logic       [BurstLenWidth-1:0] aw_len,
+    input dma_tag_t                       aw_tag,
+    input logic                           w_valid,
+    input logic                           w_ready,
+    input beat_t                          w_data,
+    input strb_t                          w_strb,
+    input logic                           w_last,
+    input logic                           b_valid,
+    // INTERNAL STATE
+    input logic                           cmd_first,
+    input logic                           load_busy,
+    input logic                           load_ptr,
+    input logic                           code_busy,
+    input logic                           code_ptr,
+    input logic                           ser_busy,
+    input logic                           ser_ptr,
+    input logic       [              1:0] bank_free,
+    input logic                           ser_linear,
+    input logic                           out_busy,
+    input logic                           out_linear,
+    input logic       [              1:0] linear_full,
+    input logic                           response_ready
+);
+
+  localparam int unsigned PageBeatsLog2 = 6;
+  localparam int unsigned CountWidth = 16;
+  localparam logic [PageBeatsLog2:0] PageBeats = 1 << PageBeatsLog2;
+
+  // HANDSHAKES
+  sfec_chk_handshake #(
+      .Width(1)
+  ) u_done_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (done_valid),
+      .ready  (done_ready),
+      .payload(done_error)
+  );
+
+  sfec_chk_handshake #(
+      .Width(BeatAddrWidth + BurstLenWidth + DmaTagWidth)
+  ) u_aw_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (aw_valid),
+      .ready  (aw_ready),
+      .payload({aw_addr, aw_len, aw_tag})
+  );
+
+  sfec_chk_handshake #(
+      .Width(DataWidth + StrbWidth + 1)
+  ) u_w_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (w_valid),
+      .ready  (w_ready),
+      .payload({w_data, w_strb, w_last})
+  );
+
+  // RESET
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !cmd_ready && !word_ready && !done_valid &&
+      !aw_valid && !w_valid)
+  else $error("an encoder port is active during reset");
+
+  // BANK OWNERSHIP
+  // The loader, the parity stage and the serializer never hold the same codeword bank.
+  a_code_ser_apart :
+  assert property (@(posedge clk) disable iff (!rst_n) code_busy && ser_busy |-> code_ptr != ser_ptr)
+  else $error("parity stage and serializer share a bank");
+
+  a_load_bank_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_busy |-> bank_free[load_ptr] && !(code_busy && code_ptr == load_ptr) &&
+      !(ser_busy && ser_ptr == load_ptr))
+  else $error("the loader writes a bank it does not own");
+
+  a_ser_linear_free :
+  assert property (@(posedge clk) disable iff (!rst_n) ser_busy |-> !linear_full[ser_linear])
+  else $error("the serializer writes a linear buffer that is still full");
+
+  a_out_linear_full :
+  assert property (@(posedge clk) disable iff (!rst_n) out_busy |-> linear_full[out_linear])
+  else $error("the output stage reads a linear buffer that is not full");
+
+  // BURSTS
+  a_burst_in_page :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_valid |->
+      ({1'b0, aw_addr[PageBeatsLog2-1:0]} + {{(PageBeatsLog2 - BurstLenWidth + 1) {1'b0}}, aw_len})
+      < PageBeats)
+  else $error("a coded-bit burst crosses a 4 KB page");
+
+  // W beats follow their address, and the last beat of each burst carries w_last.
+  logic [CountWidth-1:0] beats_owed_q;
+  logic [CountWidth-1:0] beat_q;
+  logic [BurstLenWidth-1:0] len_queue_q[$];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beats_owed_q <= '0;
+    end else begin
+      beats_owed_q <= beats_owed_q + ((aw_valid && aw_ready) ? CountWidth'(aw_len) + 1'b1 : '0) -
+          CountWidth'(w_valid && w_ready);
+    end
+  end
+
+  a_w_after_aw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_valid |-> (beats_owed_q != '0) || (aw_valid && aw_ready))
+  else $error("a W beat before its burst address");
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_q <= '0;
+      len_queue_q.delete();
+    end else begin
+      if (aw_valid && aw_ready) len_queue_q.push_back(aw_len);
+      if (w_valid && w_ready) begin
+        if (len_queue_q.size() != 0) begin
+          if (w_last != (beat_q == CountWidth'(len_queue_q[0]))) begin
+            $error("w_last does not mark the last beat of its burst");
+          end
+          if (w_last) begin
+            beat_q <= '0;
+            void'(len_queue_q.pop_front());
+          end else begin
+            beat_q <= beat_q + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_response_room :
+  assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> response_ready)
+  else $error("a B response found the response queue full");
+
+  // JOB ENDS
+  // One job end per job, never ahead of the job's first block.
+  logic [CountWidth-1:0] jobs_open_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      jobs_open_q <= '0;
+    end else begin
+      jobs_open_q <= jobs_open_q + CountWidth'(cmd_valid && cmd_ready && cmd_first) -
+          CountWidth'(done_valid && done_ready);
+    end
+  end
+
+  a_done_has_job :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> jobs_open_q != '0)
+  else $error("a job end without an open job");
+
+endmodule
+
+bind sfec_ldenc sfec_ldenc_chk u_ldenc_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .cmd_valid     (enc.cmd_valid),
+    .cmd_ready     (enc.cmd_ready),
+    .word_ready    (enc.word_ready),
+    .done_valid    (enc.done_valid),
+    .done_ready    (enc.done_ready),
+    .done_error    (enc.done_error),
+    .aw_valid      (coded_wr.aw_valid),
+    .aw_ready      (coded_wr.aw_ready),
+    .aw_addr       (coded_wr.aw_addr),
+    .aw_len        (coded_wr.aw_len),
+    .aw_tag        (coded_wr.aw_tag),
+    .w_valid       (coded_wr.w_valid),
+    .w_ready       (coded_wr.w_ready),
+    .w_data        (coded_wr.w_data),
+    .w_strb        (coded_wr.w_strb),
+    .w_last        (coded_wr.w_last),
+    .b_valid       (coded_wr.b_valid),
+    .cmd_first     (enc.cmd.first),
+    .load_busy     (u_load.busy_q),
+    .load_ptr      (load_ptr_q),
+    .code_busy     (code_busy_q),
+    .code_ptr      (code_ptr_q),
+    .ser_busy      (ser_busy_q),
+    .ser_ptr       (ser_ptr_q),
+    .bank_free     ({bank_state_q[1] == BANK_FREE, bank_state_q[0] == BANK_FREE}),
+    .ser_linear    (ser_linear_q),
+    .out_busy      (out_busy_q),
+    .out_linear    (out_linear_q),
+    .linear_full   (linear_full_q),
+    .response_ready(u_wr.response_ready)
+);
