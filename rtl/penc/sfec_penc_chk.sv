@@ -1,0 +1,100 @@
+// Ring order and write ordering rules of the polar encoder.
+module sfec_penc_chk
+  import sfec_pkg::*;
+(
+    input logic        clk,
+    input logic        rst_n,
+    input logic        desc_valid,
+    input logic        desc_ready,
+    input ring_index_t desc_index,
+    input logic        cpl_valid,
+    input logic        cpl_ready,
+    input cpl_record_t cpl_record,
+    input logic        aw_valid,
+    input logic        w_valid,
+    input logic        code_done,
+    input logic        write_start,
+    input logic        write_done,
+    input logic        coding,
+    input logic        writing
+);
+
+  // HANDSHAKES
+  sfec_chk_handshake #(
+      .Width($bits(cpl_record_t))
+  ) u_cpl_chk (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .valid  (cpl_valid),
+      .ready  (cpl_ready),
+      .payload(cpl_record)
+  );
+
+  a_quiet_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !desc_ready && !cpl_valid && !aw_valid && !w_valid)
+  else $error("a polar encoder port is active during reset");
+
+  // COMPLETION ORDER
+  // One job is in flight at a time, so its completion carries the index just accepted.
+  logic        pending_q;
+  ring_index_t index_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_q <= 1'b0;
+    end else if (desc_valid && desc_ready) begin
+      pending_q <= 1'b1;
+    end else if (cpl_valid && cpl_ready) begin
+      pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (desc_valid && desc_ready) index_q <= desc_index;
+  end
+
+  a_one_job :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_valid && desc_ready |-> !pending_q)
+  else $error("descriptor accepted while a job is in flight");
+
+  a_completion_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cpl_valid |-> pending_q && (cpl_record.desc_index == index_q))
+  else $error("completion without its descriptor or out of order");
+
+  // WRITES
+  a_write_after_code :
+  assert property (@(posedge clk) disable iff (!rst_n) write_start |-> code_done)
+  else $error("coded bits written before the codeword is complete");
+
+  a_write_window :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_valid || w_valid |-> writing)
+  else $error("coded-bit write outside the write phase");
+
+  a_completion_after_responses :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> !writing && !coding)
+  else $error("completion offered while the job still codes or writes");
+
+  a_done_in_write :
+  assert property (@(posedge clk) disable iff (!rst_n) write_done |-> writing)
+  else $error("write done outside the write phase");
+
+endmodule
+
+bind sfec_penc sfec_penc_chk u_penc_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .desc_valid (desc.valid),
+    .desc_ready (desc.ready),
+    .desc_index (desc.index),
+    .cpl_valid  (cpl.valid),
+    .cpl_ready  (cpl.ready),
+    .cpl_record (cpl.record),
+    .aw_valid   (out_wr.aw_valid),
+    .w_valid    (out_wr.w_valid),
+    .code_done  (code_done),
+    .write_start(write_start),
+    .write_done (write_done),
+    .coding     (state_q == ENC_CODE),
+    .writing    (state_q == ENC_WRITE)
+);
