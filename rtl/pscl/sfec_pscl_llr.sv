@@ -1,0 +1,265 @@
+// Tree LLR memories of the eight paths and their f and g lanes.
+module sfec_pscl_llr
+  import sfec_pkg::*;
+  import sfec_pscl_pkg::*;
+(
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  logic                                              flop_op,
+    input  logic                                              read_valid,
+    input  logic                                              read_channel,
+    input  logic                                              read_hold,
+    input  logic          [LlrRamAddrWidth-1:0]               read_address,
+    input  logic          [                2:0]               read_word,
+    input  logic          [     StageWidth-1:0]               op_stage,
+    input  pe_mode_e                                          op_mode,
+    input  llr_pointers_t                                     llr_pointer [Paths],
+    input  logic          [       BetaBits-1:0]               beta        [Paths],
+    input  logic          [          Lanes-1:0][LlrWidth-1:0] channel_data,
+    input  logic                                              cost_clear,
+    output llr_word_t                                         node_llr    [Paths],
+    output cost_t                                             node_cost   [Paths]
+);
+
+  typedef logic [Lanes*PolarTreeLlrWidth-1:0] llr_bits_t;
+
+  // READ TAGS
+  logic                      data_valid;
+  logic                      data_channel;
+  logic                      data_hold;
+  logic     [           2:0] data_word;
+  logic     [StageWidth-1:0] data_stage;
+  pe_mode_e                  data_mode;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      data_valid <= 1'b0;
+    end else begin
+      data_valid <= read_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid) begin
+      data_channel <= read_channel;
+      data_hold    <= read_hold;
+      data_word    <= read_word;
+      data_stage   <= op_stage;
+      data_mode    <= op_mode;
+    end
+  end
+
+  // PATH MEMORY
+  // Every path writes its own slot at one common address, so the eight slots share one
+  // wide memory. Stages 6 to 9 live here.
+  logic                                          write_valid;
+  logic      [              LlrRamAddrWidth-1:0] write_address;
+  llr_word_t                                     write_data    [Paths];
+  llr_word_t                                     ram_data      [Paths];
+  logic      [Paths*Lanes*PolarTreeLlrWidth-1:0] ram_write_bus;
+  logic      [Paths*Lanes*PolarTreeLlrWidth-1:0] ram_read_bus;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < Paths; slot++) begin
+      ram_write_bus[slot*Lanes*PolarTreeLlrWidth+:Lanes*PolarTreeLlrWidth] =
+          llr_bits_t'(write_data[slot]);
+      ram_data[slot] = llr_word_t'(ram_read_bus[slot*Lanes*PolarTreeLlrWidth+:Lanes*PolarTreeLlrWidth]);
+    end
+  end
+
+  sfec_ram_1r1w #(
+      .Width(Paths * Lanes * PolarTreeLlrWidth),
+      .Depth(LlrRamDepth)
+  ) u_path_memory (
+      .clk  (clk),
+      .we   (write_valid),
+      .waddr(write_address),
+      .wdata(ram_write_bus),
+      .re   (read_valid && !read_channel),
+      .raddr(read_address),
+      .rdata(ram_read_bus)
+  );
+
+  // SOURCE SELECT
+  logic      [StageWidth-1:0] compute_stage;
+  pe_mode_e                   compute_mode;
+  logic      [           2:0] compute_word;
+  logic                       compute_valid;
+  logic                       compute_split;
+  logic      [StageWidth-1:0] parent_stage;
+  llr_word_t                  channel_word;
+  llr_word_t                  flop_view     [FlopStages] [Paths];
+  llr_word_t                  source        [     Paths];
+  llr_word_t                  hold          [     Paths];
+
+  assign compute_stage = flop_op ? op_stage : data_stage;
+  assign compute_mode  = flop_op ? op_mode : data_mode;
+  assign compute_word  = flop_op ? 3'd0 : data_word;
+  assign compute_valid = flop_op || (data_valid && !data_hold);
+  assign compute_split = (compute_stage >= StageWidth'(FlopStages)) && (compute_mode != PE_PASS);
+  assign parent_stage  = compute_stage + 1'b1;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      channel_word[lane] = tree_llr_t'(signed'(channel_data[lane]));
+    end
+  end
+
+  always_comb begin
+    for (int unsigned path = 0; path < Paths; path++) begin
+      path_t slot;
+      slot = '0;
+      for (int unsigned stage = 0; stage < TreeStages; stage++) begin
+        if (parent_stage == StageWidth'(stage)) begin
+          slot = llr_pointer[path][stage];
+        end
+      end
+      if (flop_op) begin
+        source[path] = '0;
+        for (int unsigned stage = 0; stage < FlopStages; stage++) begin
+          if (parent_stage == StageWidth'(stage)) begin
+            source[path] = flop_view[stage][slot];
+          end
+        end
+      end else if (data_channel) begin
+        source[path] = channel_word;
+      end else begin
+        source[path] = ram_data[slot];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (data_valid && data_hold) begin
+      hold <= source;
+    end
+  end
+
+  // LANES
+  llr_word_t lane_out[Paths];
+
+  always_comb begin
+    for (int unsigned path = 0; path < Paths; path++) begin
+      llr_word_t first;
+      llr_word_t second;
+      logic [Lanes-1:0] left_beta;
+      left_beta = beta[path][{compute_word, WordWidth'(0)}+:Lanes];
+      if (compute_split) begin
+        first  = hold[path];
+        second = source[path];
+      end else begin
+        first  = source[path];
+        second = source[path];
+        for (int unsigned stage = 0; stage < FlopStages; stage++) begin
+          if (compute_stage == StageWidth'(stage)) begin
+            second = llr_word_t'(llr_bits_t'(source[path]) >> (PolarTreeLlrWidth * (1 << stage)));
+          end
+        end
+      end
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        case (compute_mode)
+          PE_F: lane_out[path][lane] = llr_f(first[lane], second[lane]);
+          PE_G: lane_out[path][lane] = llr_g(first[lane], second[lane], left_beta[lane]);
+          PE_PASS: lane_out[path][lane] = first[lane];
+          default: lane_out[path][lane] = first[lane];
+        endcase
+      end
+    end
+  end
+
+  // RESULT AND WRITE-BACK
+  logic                  result_valid;
+  logic [StageWidth-1:0] result_stage;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      result_valid <= 1'b0;
+      write_valid  <= 1'b0;
+    end else begin
+      result_valid <= compute_valid;
+      write_valid  <= compute_valid && (compute_stage >= StageWidth'(FlopStages)) &&
+          (compute_mode != PE_PASS);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (compute_valid) begin
+      node_llr <= lane_out;
+      result_stage <= compute_stage;
+      write_address <= llr_ram_base(compute_stage) + LlrRamAddrWidth'(compute_word);
+    end
+  end
+
+  assign write_data = node_llr;
+
+  for (genvar stage = 0; stage < FlopStages; stage++) begin : g_stage
+    tree_llr_t [(1<<stage)-1:0] value[Paths];
+
+    always_ff @(posedge clk) begin
+      if (compute_valid && (compute_stage == StageWidth'(unsigned'(stage)))) begin
+        for (int unsigned path = 0; path < Paths; path++) begin
+          value[path] <= lane_out[path][(1<<stage)-1:0];
+        end
+      end
+    end
+
+    always_comb begin
+      for (int unsigned slot = 0; slot < Paths; slot++) begin
+        flop_view[stage][slot] = '0;
+        flop_view[stage][slot][(1<<stage)-1:0] = value[slot];
+      end
+    end
+  end
+
+  // RATE-0 COST
+  // The adder tree is registered before accumulation. A clear drops sums still in flight
+  // from the previous node.
+  localparam int unsigned SumWidth = MagnitudeWidth + WordWidth;
+  localparam int unsigned TreeLevels = WordWidth;
+
+  logic [SumWidth-1:0] word_sum  [Paths];
+  logic                sum_valid;
+  logic [SumWidth-1:0] tree      [Paths] [TreeLevels+1][Lanes];
+
+  always_comb begin
+    for (int unsigned path = 0; path < Paths; path++) begin
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        tree[path][0][lane] = '0;
+        if (node_llr[path][lane][PolarTreeLlrWidth-1] && ((lane >> result_stage) == 0)) begin
+          tree[path][0][lane] = SumWidth'(llr_magnitude(node_llr[path][lane]));
+        end
+      end
+      for (int unsigned level = 1; level <= TreeLevels; level++) begin
+        for (int unsigned lane = 0; lane < Lanes; lane++) begin
+          tree[path][level][lane] = '0;
+          if (lane < (Lanes >> level)) begin
+            tree[path][level][lane] = tree[path][level-1][2*lane] + tree[path][level-1][2*lane+1];
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sum_valid <= 1'b0;
+    end else begin
+      sum_valid <= result_valid && !cost_clear;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned path = 0; path < Paths; path++) begin
+      word_sum[path] <= tree[path][TreeLevels][0];
+      if (cost_clear) begin
+        node_cost[path] <= '0;
+      end else if (sum_valid) begin
+        node_cost[path] <= cost_add(
+            node_cost[path],
+            (word_sum[path] > SumWidth'({CostWidth{1'b1}})) ? '1 : CostWidth'(word_sum[path])
+        );
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,123 @@
+// Widths, types and lane functions of the list decoder.
+package sfec_pscl_pkg;
+  import sfec_pkg::*;
+
+  // SIZES
+  localparam int unsigned Lanes = 64;
+  localparam int unsigned Paths = PolarListSize;
+  localparam int unsigned PathWidth = $clog2(Paths);
+  localparam int unsigned Candidates = 2 * Paths;
+  localparam int unsigned CandidateWidth = $clog2(Candidates);
+  localparam int unsigned StageWidth = 4;
+  localparam int unsigned NodeWidth = PolarMaxLog2N;
+  localparam int unsigned PathCountWidth = $clog2(Paths + 1);
+  localparam int unsigned FlopStages = 6;  // stages 0 to 5 in flops
+  localparam int unsigned TreeStages = PolarMaxLog2N;  // stages below the root
+  localparam int unsigned LeftStages = PolarMaxLog2N - 1;  // left sums kept for stages 0 to 8
+  localparam int unsigned BetaBits = 1 << (PolarMaxLog2N - 1);
+  localparam int unsigned WordWidth = $clog2(Lanes);
+  localparam int unsigned ChannelWords = (1 << PolarMaxLog2N) / Lanes;
+  localparam int unsigned ChannelWordWidth = $clog2(ChannelWords);
+  localparam int unsigned LlrRamDepth = 16;
+  localparam int unsigned LlrRamAddrWidth = $clog2(LlrRamDepth);
+  localparam int unsigned StreamWords = (1 << PolarMaxLog2N) / PolarResultBits;
+  localparam int unsigned StreamWordWidth = $clog2(StreamWords);
+  localparam int unsigned CostWidth = 12;
+  localparam int unsigned MagnitudeWidth = PolarTreeLlrWidth - 1;
+  localparam int unsigned FlipSteps = 7;
+  localparam int unsigned StepWidth = 3;
+  localparam int unsigned PcWidth = 5;
+  localparam int unsigned CrcWidth = 11;
+
+  typedef logic signed [PolarTreeLlrWidth-1:0] tree_llr_t;
+  typedef tree_llr_t [Lanes-1:0] llr_word_t;
+  typedef logic [PathWidth-1:0] path_t;
+  typedef logic [CostWidth-1:0] cost_t;
+  typedef logic [PathMetricWidth-1:0] metric_t;
+  typedef logic [MagnitudeWidth-1:0] magnitude_t;
+  typedef logic [TreeStages-1:0][PathWidth-1:0] llr_pointers_t;
+  typedef logic [LeftStages-1:0][PathWidth-1:0] left_pointers_t;
+  typedef logic [StreamWords-1:0][PathWidth-1:0] stream_pointers_t;
+
+  typedef enum logic [1:0] {
+    PE_F    = 2'd0,
+    PE_G    = 2'd1,
+    PE_PASS = 2'd2
+  } pe_mode_e;
+
+  typedef enum logic [1:0] {
+    UPDATE_INFO  = 2'd0,
+    UPDATE_PC    = 2'd1,
+    UPDATE_RATE0 = 2'd2,
+    UPDATE_RATE1 = 2'd3
+  } update_kind_e;
+
+  // LANE FUNCTIONS
+  function automatic magnitude_t llr_magnitude(tree_llr_t value);
+    return value[PolarTreeLlrWidth-1] ? magnitude_t'(-value) : magnitude_t'(value);
+  endfunction
+
+  function automatic tree_llr_t llr_f(tree_llr_t a, tree_llr_t b);
+    magnitude_t magnitude;
+    magnitude = (llr_magnitude(a) < llr_magnitude(b)) ? llr_magnitude(a) : llr_magnitude(b);
+    return (a[PolarTreeLlrWidth-1] ^ b[PolarTreeLlrWidth-1]) ? -tree_llr_t'({1'b0, magnitude})
+                                                             : tree_llr_t'({1'b0, magnitude});
+  endfunction
+
+  function automatic tree_llr_t llr_g(tree_llr_t a, tree_llr_t b, logic beta);
+    localparam logic signed [PolarTreeLlrWidth:0] SumMax = (PolarTreeLlrWidth + 1)'(PolarTreeLlrMax);
+    logic signed [PolarTreeLlrWidth:0] wide_a;
+    logic signed [PolarTreeLlrWidth:0] wide_b;
+    logic signed [PolarTreeLlrWidth:0] sum;
+    wide_a = (PolarTreeLlrWidth + 1)'(a);
+    wide_b = (PolarTreeLlrWidth + 1)'(b);
+    sum = beta ? (wide_b - wide_a) : (wide_b + wide_a);
+    if (sum > SumMax) begin
+      return tree_llr_t'(SumMax);
+    end else if (sum < -SumMax) begin
+      return tree_llr_t'(-SumMax);
+    end
+    return tree_llr_t'(sum);
+  endfunction
+
+  function automatic cost_t cost_add(cost_t a, cost_t b);
+    logic [CostWidth:0] sum;
+    sum = {1'b0, a} + {1'b0, b};
+    return sum[CostWidth] ? '1 : sum[CostWidth-1:0];
+  endfunction
+
+  // Involutory, so it maps partial sums back to bit decisions as well.
+  function automatic logic [Lanes-1:0] polar_transform(logic [Lanes-1:0] bits);
+    logic [Lanes-1:0] value;
+    value = bits;
+    for (int unsigned half = 1; half < Lanes; half = half * 2) begin
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        if ((lane & half) == 0) begin
+          value[lane] = value[lane] ^ value[lane+half];
+        end
+      end
+    end
+    return value;
+  endfunction
+
+  // First path-memory word of stages 9 down to 6
+  function automatic logic [LlrRamAddrWidth-1:0] llr_ram_base(logic [StageWidth-1:0] stage);
+    case (int'(stage))
+      9: return LlrRamAddrWidth'(0);
+      8: return LlrRamAddrWidth'(8);
+      7: return LlrRamAddrWidth'(12);
+      default: return LlrRamAddrWidth'(14);
+    endcase
+  endfunction
+
+  // Register y_k takes y_(k + amount) mod 5.
+  function automatic logic [PcWidth-1:0] pc_rotate(logic [PcWidth-1:0] register,
+                                                   int unsigned amount);
+    logic [PcWidth-1:0] rotated;
+    for (int unsigned index = 0; index < PcWidth; index++) begin
+      rotated[index] = register[(index+amount)%PcWidth];
+    end
+    return rotated;
+  endfunction
+
+endpackage
