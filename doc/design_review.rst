@@ -98,7 +98,8 @@ Tests named ``test-top-*`` are top-level tests (``make test``).
      - high
      - After every metric update the smallest surviving metric is subtracted from
        every path, and candidates are saturated only after that.
-     - rule in the interface specification; the polar decoder is not built yet
+     - ``test-pscl`` (two low-SNR codewords whose metrics pass 1,023 before the
+       subtraction, bit-exact with the model including the final metric)
    * - R2-2
      - RV2 and RV1 of one process posted back to back. RV1 carries the last reported
        span, which predates RV2's, so RV1 reads too little and drops RV2's values.

@@ -536,12 +536,9 @@ Completion records
    * - 5
      - HARQ_DEP
      - the job combines from a HARQ region whose last write-back failed
-   * - 6
-     - UNSUPPORTED
-     - this build has no pipeline for the ring
 
 When several apply, the first in the order FETCH_ERROR, INVALID_PARAM, AXI_ERROR,
-HARQ_DEP, CRC_FAIL is reported. After FETCH_ERROR, INVALID_PARAM and UNSUPPORTED
+HARQ_DEP, CRC_FAIL is reported. After FETCH_ERROR and INVALID_PARAM
 the result words are zero. After AXI_ERROR and HARQ_DEP the result words are not
 defined and the payload and HARQ buffers of the job may hold any mix of old and new
 data.

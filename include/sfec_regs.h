@@ -53,8 +53,7 @@ enum sfec_status {
   SFEC_STATUS_INVALID_PARAM = 2,
   SFEC_STATUS_AXI_ERROR = 3,
   SFEC_STATUS_FETCH_ERROR = 4,
-  SFEC_STATUS_HARQ_DEP = 5,
-  SFEC_STATUS_UNSUPPORTED = 6
+  SFEC_STATUS_HARQ_DEP = 5
 };
 
 /* Ring 0 descriptor, word 2 */

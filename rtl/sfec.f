@@ -20,8 +20,10 @@ rtl/intf/sfec_polar_if.sv
 -f rtl/harq/harq.f
 -f rtl/ldctl/ldctl.f
 -f rtl/ldcore/ldcore.f
-rtl/top/sfec_ring_unsupported.sv
-rtl/top/sfec_dma_rd_idle.sv
-rtl/top/sfec_dma_wr_idle.sv
+-f rtl/ldenc/ldenc.f
+-f rtl/tbcrc/tbcrc_enc.f
+-f rtl/pscl/pscl.f
+-f rtl/pfront/pfront.f
+-f rtl/penc/penc.f
 rtl/top/sfec_top.sv
 rtl/top/sfec_top_chk.sv

@@ -69,8 +69,7 @@ package sfec_pkg;
     STATUS_INVALID_PARAM = 8'd2,
     STATUS_AXI_ERROR     = 8'd3,
     STATUS_FETCH_ERROR   = 8'd4,
-    STATUS_HARQ_DEP      = 8'd5,
-    STATUS_UNSUPPORTED   = 8'd6
+    STATUS_HARQ_DEP      = 8'd5
   } status_e;
 
   // LDPC LIMITS AND WIDTHS

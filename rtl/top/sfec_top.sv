@@ -142,6 +142,7 @@ module sfec_top
   sfec_evt_if evt_llr ();
   sfec_evt_if evt_harq ();
   sfec_status_if status ();
+  sfec_polar_if pol ();
   sfec_eng_if #(.Lanes(Lanes)) eng0 ();
   sfec_eng_if #(.Lanes(Lanes)) eng1 ();
 
@@ -244,33 +245,49 @@ module sfec_top
       .eng  (eng1)
   );
 
-  // RINGS WITHOUT A PIPELINE
-  sfec_ring_unsupported u_ring_encode (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .desc (desc_enc),
-      .cpl  (cpl_enc)
+  // LDPC ENCODE PATH
+  sfec_enc_if enc ();
+
+  sfec_tbcrc_enc u_tbcrc_enc (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .desc      (desc_enc),
+      .cpl       (cpl_enc),
+      .payload_rd(rd_enc),
+      .enc       (enc)
   );
 
-  sfec_ring_unsupported u_ring_polar_decode (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .desc (desc_pdec),
-      .cpl  (cpl_pdec)
+  sfec_ldenc u_ldenc (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .enc     (enc),
+      .coded_wr(wr_enc)
   );
 
-  sfec_ring_unsupported u_ring_polar_encode (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .desc (desc_penc),
-      .cpl  (cpl_penc)
+  // POLAR DECODE PATH
+  sfec_pfront u_pfront (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .desc     (desc_pdec),
+      .cpl      (cpl_pdec),
+      .llr_rd   (rd_polar),
+      .result_wr(wr_pdec),
+      .pol      (pol)
   );
 
-  // IDLE DMA CLIENTS
-  sfec_dma_rd_idle u_rd_enc_idle (.rd(rd_enc));
-  sfec_dma_rd_idle u_rd_polar_idle (.rd(rd_polar));
-  sfec_dma_wr_idle u_wr_enc_idle (.wr(wr_enc));
-  sfec_dma_wr_idle u_wr_pdec_idle (.wr(wr_pdec));
-  sfec_dma_wr_idle u_wr_penc_idle (.wr(wr_penc));
+  sfec_pscl u_pscl (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .pol  (pol)
+  );
+
+  // POLAR ENCODE PATH
+  sfec_penc u_penc (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .desc  (desc_penc),
+      .cpl   (cpl_penc),
+      .out_wr(wr_penc)
+  );
 
 endmodule
