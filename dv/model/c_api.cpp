@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 #include <cstring>
 #include <exception>
@@ -7,6 +8,7 @@
 struct sfec_model {
   sfec::Model model;
   sfec::JobResult last;
+  sfec::PolarJobResult last_polar;
 };
 
 namespace {
@@ -180,7 +182,13 @@ int sfec_run_job(sfec_model* model, uint32_t ring, const uint8_t desc[64], uint1
       job_errors.harq_write = errors & 4;
       job_errors.payload_write = errors & 8;
       job_errors.writeback_incomplete = errors & 0x20;
-      model->last = model->model.run_job(ring, desc, index, job_errors);
+      if (ring == sfec::RingPolarDecode) {
+        model->last_polar = sfec::run_polar_decode_job(desc, index, model->model.memory.reader(), job_errors);
+        model->last = model->last_polar.job;
+        model->model.apply(model->last);
+      } else {
+        model->last = model->model.run_job(ring, desc, index, job_errors);
+      }
     }
     const sfec::JobResult& r = model->last;
     std::memcpy(record, r.record.data(), 64);
@@ -224,6 +232,94 @@ int sfec_job_block(const sfec_model* model, uint32_t r, uint32_t* iterations, ui
 
 void sfec_harq_clear(sfec_model* model) { model->model.harq.clear(); }
 
+void sfec_polar_reliability(uint16_t* sequence) {
+  guarded([&] {
+    const auto& table = sfec::polar_reliability();
+    std::copy(table.begin(), table.end(), sequence);
+    return 0;
+  });
+}
+
+void sfec_polar_subblock(uint32_t n, uint16_t* pattern) {
+  const auto table = sfec::polar_subblock_pattern(n);
+  std::copy(table.begin(), table.end(), pattern);
+}
+
+int sfec_polar_channel(uint32_t e, uint32_t* pattern) {
+  const auto table = sfec::polar_channel_pattern(e);
+  std::copy(table.begin(), table.end(), pattern);
+  return 0;
+}
+
+namespace {
+
+int polar_code_out(const sfec::PolarCode& code, uint8_t* kind, uint32_t* mode) {
+  for (uint32_t i = 0; i < code.n; ++i) kind[i] = static_cast<uint8_t>(code.kind[i]);
+  if (mode != nullptr) *mode = static_cast<uint32_t>(code.mode);
+  return static_cast<int>(code.log2_n);
+}
+
+}  // namespace
+
+int sfec_polar_construct(uint32_t k, uint32_t e, uint32_t n_max, uint32_t n_pc, uint32_t n_pc_wm, uint8_t* kind,
+                         uint32_t* mode) {
+  return guarded([&] { return polar_code_out(sfec::polar_construct(k, e, n_max, n_pc, n_pc_wm), kind, mode); });
+}
+
+int sfec_polar_construct_uci(uint32_t a, uint32_t k, uint32_t e, uint8_t* kind, uint32_t* mode) {
+  return guarded([&] { return polar_code_out(sfec::polar_construct_uci(a, k, e), kind, mode); });
+}
+
+int sfec_polar_encode_uci(uint32_t a, uint32_t k, uint32_t e, const uint8_t* c, uint8_t* codeword, uint8_t* channel) {
+  return guarded([&] {
+    const sfec::PolarCode code = sfec::polar_construct_uci(a, k, e);
+    const std::vector<uint8_t> d = sfec::polar_encode(code, c);
+    const std::vector<uint8_t> f = sfec::polar_rate_match(code, d.data(), true);
+    std::memcpy(codeword, d.data(), d.size());
+    std::memcpy(channel, f.data(), f.size());
+    return static_cast<int>(code.log2_n);
+  });
+}
+
+int sfec_polar_rate_recover_uci(uint32_t a, uint32_t k, uint32_t e, const int8_t* llrs, int8_t* lambda) {
+  return guarded([&] {
+    const sfec::PolarCode code = sfec::polar_construct_uci(a, k, e);
+    const std::vector<int8_t> out = sfec::polar_rate_recover(code, llrs);
+    std::memcpy(lambda, out.data(), out.size());
+    return static_cast<int>(code.log2_n);
+  });
+}
+
+int sfec_polar_decode_many(uint32_t log2_n, const uint8_t* kind, const int8_t* lambda, uint32_t count,
+                           uint32_t crc11, uint8_t* bits, uint32_t* crc_ok, uint32_t* metric, uint32_t* crc_paths) {
+  return guarded([&] {
+    const size_t n = size_t{1} << log2_n;
+    size_t offset = 0;
+    for (uint32_t i = 0; i < count; ++i) {
+      const sfec::PolarDecodeResult r = sfec::polar_decode_scl(log2_n, kind, lambda + i * n, crc11 != 0);
+      std::memcpy(bits + offset, r.bits.data(), r.bits.size());
+      offset += r.bits.size();
+      crc_ok[i] = r.crc_ok;
+      metric[i] = r.metric;
+      crc_paths[i] = r.crc_paths;
+    }
+    return 0;
+  });
+}
+
+int sfec_polar_job_segment(const sfec_model* model, uint32_t s, int8_t* lambda, uint8_t* bits, uint32_t* metric,
+                           uint32_t* crc_paths, uint32_t* crc_ok) {
+  const auto& last = model->last_polar;
+  if (s >= last.segments.size()) return -1;
+  if (lambda != nullptr) std::memcpy(lambda, last.inputs[s].data(), last.inputs[s].size());
+  const auto& segment = last.segments[s];
+  if (bits != nullptr) std::memcpy(bits, segment.bits.data(), segment.bits.size());
+  *metric = segment.metric;
+  *crc_paths = segment.crc_paths;
+  *crc_ok = segment.crc_ok;
+  return 0;
+}
+
 uint32_t sfec_harq_sticky(const sfec_model* model) { return model->model.harq.sticky(); }
 
 uint32_t sfec_harq_regions(const sfec_model* model, uint64_t* begin_end, uint32_t max_regions) {
@@ -233,6 +329,59 @@ uint32_t sfec_harq_regions(const sfec_model* model, uint64_t* begin_end, uint32_
     begin_end[2 * i + 1] = regions[i].end;
   }
   return static_cast<uint32_t>(regions.size());
+}
+
+int sfec_ldenc_block(const uint8_t desc[64], const uint8_t* info, uint8_t* codeword, size_t size) {
+  return guarded([&] {
+    const sfec::JobPlan p = sfec::plan_encode(desc);
+    if (!p.valid) return -1;
+    const std::vector<uint8_t> out = sfec::ldpc_encode_block(p, info);
+    if (out.size() > size) return -1;
+    std::memcpy(codeword, out.data(), out.size());
+    return static_cast<int>(out.size());
+  });
+}
+
+int sfec_ldenc_rate_match(const uint8_t desc[64], uint32_t r, const uint8_t* codeword, uint8_t* bits, size_t size) {
+  return guarded([&] {
+    const sfec::JobPlan p = sfec::plan_encode(desc);
+    if (!p.valid || r >= p.c) return -1;
+    const std::vector<uint8_t> out = sfec::rate_match_block(p, r, codeword);
+    if (out.size() > size) return -1;
+    std::memcpy(bits, out.data(), out.size());
+    return static_cast<int>(out.size());
+  });
+}
+
+int sfec_penc_plan(const uint8_t desc[64], sfec_penc_plan_t* plan, uint16_t* info, uint32_t max_info) {
+  return guarded([&] {
+    const sfec::PolarEncodePlan p = sfec::plan_polar_encode(desc);
+    *plan = {p.valid, p.a_padded, p.k, p.e, p.log2_n, p.n, static_cast<uint32_t>(p.mode), p.pre_frozen};
+    if (info != nullptr) std::copy_n(p.info.begin(), std::min<size_t>(max_info, p.info.size()), info);
+    return 0;
+  });
+}
+
+int sfec_penc_crc_block(const uint8_t desc[64], uint8_t* bits, size_t size) {
+  return guarded([&] {
+    const sfec::PolarEncodePlan p = sfec::plan_polar_encode(desc);
+    if (!p.valid) return -1;
+    const std::vector<uint8_t> out = sfec::polar_crc_block(p);
+    if (out.size() > size) return -1;
+    std::memcpy(bits, out.data(), out.size());
+    return static_cast<int>(out.size());
+  });
+}
+
+int sfec_penc_bits(const uint8_t desc[64], uint8_t* bits, size_t size) {
+  return guarded([&] {
+    const sfec::PolarEncodePlan p = sfec::plan_polar_encode(desc);
+    if (!p.valid) return -1;
+    const std::vector<uint8_t> out = sfec::polar_encode_bits(p);
+    if (out.size() > size) return -1;
+    std::memcpy(bits, out.data(), out.size());
+    return static_cast<int>(out.size());
+  });
 }
 
 }  // extern "C"

@@ -163,6 +163,12 @@ JobResult Model::run_job(unsigned ring, const uint8_t desc[64], uint16_t index, 
   JobResult result;
   if (ring == RingLdpcDecode) {
     result = run_decode_job(desc, index, memory.reader(), harq, errors);
+  } else if (ring == RingPolarDecode) {
+    result = run_polar_decode_job(desc, index, memory.reader(), errors).job;
+  } else if (ring == RingLdpcEncode) {
+    result = run_ldpc_encode_job(desc, index, memory.reader(), errors);
+  } else if (ring == RingPolarEncode) {
+    result = run_polar_encode_job(desc, index, errors);
   } else {
     const uint16_t cookie = static_cast<uint16_t>(desc[0] | (desc[1] << 8));
     result.status = Status::Unsupported;

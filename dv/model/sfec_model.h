@@ -211,6 +211,89 @@ DecodeOutcome decode_block(const int8_t* engine, const DecodeParams& params);
 
 DecodeParams decode_params(const JobPlan& plan);
 
+// POLAR CODES
+enum class PolarKind : uint8_t { Frozen = 0, Info = 1, Pc = 2 };  // as polar_kind_e
+enum class PolarRateMode : uint8_t { Repeat, Puncture, Shorten };
+
+struct PolarCode {
+  uint32_t k = 0;  // payload and CRC bits, PC bits excluded
+  uint32_t e = 0;
+  unsigned log2_n = 0;
+  uint32_t n = 0;
+  unsigned n_pc = 0;
+  unsigned n_pc_wm = 0;
+  int wm_position = -1;
+  PolarRateMode mode = PolarRateMode::Repeat;
+  std::vector<PolarKind> kind;  // kind of every u position
+  std::vector<uint16_t> info;   // information positions, increasing
+  std::vector<uint16_t> pc;     // PC positions, increasing
+};
+
+const std::vector<uint16_t>& polar_reliability();  // TS 38.212 table 5.3.1.2-1, least reliable first
+std::vector<uint16_t> polar_subblock_pattern(uint32_t n);  // J(n) of section 5.4.1.1
+std::vector<uint32_t> polar_channel_pattern(uint32_t e);   // f_k = e_pattern[k], section 5.4.1.3
+
+PolarCode polar_construct(uint32_t k, uint32_t e, unsigned n_max, unsigned n_pc, unsigned n_pc_wm);
+PolarCode polar_construct_uci(uint32_t a, uint32_t k, uint32_t e);
+
+// u = x·G_N in place (the transform is its own inverse)
+void polar_transform(uint8_t* bits, uint32_t n);
+// Codeword of the K bits c, with PC bits from the length-5 register
+std::vector<uint8_t> polar_encode(const PolarCode& code, const uint8_t* c);
+std::vector<uint8_t> polar_rate_match(const PolarCode& code, const uint8_t* d, bool channel_interleave);
+// Decoder input λ of codeword bits 0 .. N-1 from E channel LLRs in transmission order
+std::vector<int8_t> polar_rate_recover(const PolarCode& code, const int8_t* llrs);
+
+struct PolarDecodeResult {
+  std::vector<uint8_t> bits;  // K information bits of the chosen path
+  bool crc_ok = false;
+  uint16_t metric = 0;        // final metric of the chosen path
+  unsigned crc_paths = 0;     // surviving paths whose CRC passes
+  unsigned chosen = 0;
+  std::vector<uint16_t> path_metrics;
+  std::vector<uint8_t> path_crc_ok;
+  std::vector<uint8_t> u;     // u vector of the chosen path
+};
+
+// Survivor lists and metrics after every fork and metric update, for debugging
+struct PolarTrace {
+  std::vector<std::vector<uint16_t>> forks;    // candidate numbers kept, in rank order
+  std::vector<std::vector<uint16_t>> metrics;  // path metrics after each subtraction
+  uint64_t subtracted = 0;                      // sum of the subtracted minima
+};
+
+// kind holds a PolarKind per position, lambda the 6-bit decoder inputs
+PolarDecodeResult polar_decode_scl(unsigned log2_n, const uint8_t* kind, const int8_t* lambda, bool crc11,
+                                   PolarTrace* trace = nullptr);
+
+// RING 2 DESCRIPTOR AND PLAN
+struct PolarDecodeDescriptor {
+  uint16_t cookie = 0;
+  uint32_t payload_bits = 0;
+  uint32_t coded_bits = 0;
+  uint64_t llr_addr = 0;
+  uint64_t out_addr = 0;
+
+  static PolarDecodeDescriptor unpack(const uint8_t raw[64]);
+  std::array<uint8_t, 64> pack() const;
+};
+
+struct PolarPlan {
+  bool valid = false;
+  std::string reason;
+  PolarDecodeDescriptor desc;
+  uint32_t a = 0;
+  uint32_t c = 0;
+  uint32_t a_prime = 0;
+  uint32_t l = 0;    // CRC length, 6 or 11
+  uint32_t k = 0;    // K_r
+  uint32_t e = 0;    // E_r
+  unsigned n_pc = 0;
+  PolarCode code;    // the same for both segments
+};
+
+PolarPlan plan_polar_decode(const uint8_t raw[64]);
+
 // HARQ POISON TABLE
 struct Region {
   uint64_t begin;
@@ -276,6 +359,63 @@ std::array<uint8_t, 64> completion_record(uint16_t cookie, Status status, uint16
 
 JobResult run_decode_job(const uint8_t desc[64], uint16_t index, const MemReader& memory,
                          HarqState& harq, const JobErrors& errors = {});
+
+// Ring 2. Of the errors only llr_read and payload_write apply.
+struct PolarJobResult {
+  JobResult job;  // record, status and payload write
+  PolarPlan plan;
+  std::vector<PolarDecodeResult> segments;
+  std::vector<std::vector<int8_t>> inputs;  // decoder input of each segment
+};
+
+PolarJobResult run_polar_decode_job(const uint8_t desc[64], uint16_t index, const MemReader& memory,
+                                    const JobErrors& errors = {});
+
+// RING 1, LDPC ENCODE
+// Of the errors, llr_read stands for the payload read and payload_write for the coded-bit write.
+JobPlan plan_encode(const uint8_t raw[64]);  // the decode plan, in_addr in desc.llr_addr
+// Codeword bits 0 .. N+2Z-1 of the K' block bits (fillers zero)
+std::vector<uint8_t> ldpc_encode_block(const JobPlan& plan, const uint8_t* info);
+// E_r channel bits of block r, selected and interleaved
+std::vector<uint8_t> rate_match_block(const JobPlan& plan, unsigned r, const uint8_t* codeword);
+JobResult run_ldpc_encode_job(const uint8_t desc[64], uint16_t index, const MemReader& memory,
+                              const JobErrors& errors = {});
+
+// RING 3, POLAR ENCODE
+struct PolarEncodeDescriptor {
+  uint16_t cookie = 0;
+  uint32_t payload_bits = 0;
+  bool pbch = false;
+  uint16_t rnti = 0;
+  uint32_t coded_bits = 0;
+  std::array<uint8_t, 160> payload{};  // one bit per byte
+  uint64_t out_addr = 0;
+
+  static PolarEncodeDescriptor unpack(const uint8_t raw[64]);
+  std::array<uint8_t, 64> pack() const;
+};
+
+struct PolarEncodePlan {
+  enum Mode { Repeat, Puncture, Shorten };
+  bool valid = false;
+  std::string reason;
+  PolarEncodeDescriptor desc;
+  uint32_t a = 0;
+  uint32_t a_padded = 0;
+  uint32_t k = 0;
+  uint32_t e = 0;
+  unsigned log2_n = 0;
+  uint32_t n = 0;
+  Mode mode = Repeat;
+  uint32_t pre_frozen = 0;      // number of pre-frozen positions
+  std::vector<uint16_t> info;   // information positions, increasing
+};
+
+PolarEncodePlan plan_polar_encode(const uint8_t raw[64]);
+std::vector<uint8_t> polar_crc_block(const PolarEncodePlan& plan);  // K bits, payload then CRC
+std::vector<uint8_t> polar_encode_bits(const PolarEncodePlan& plan);  // E coded bits
+// Of the errors only payload_write applies, standing for the coded-bit write
+JobResult run_polar_encode_job(const uint8_t desc[64], uint16_t index, const JobErrors& errors = {});
 
 // Whole-block model: memory, poison table and every ring, in ring order per ring
 class Model {
@@ -356,8 +496,42 @@ int sfec_job_write(const sfec_model* model, uint32_t i, uint64_t* addr, uint32_t
 int sfec_job_block(const sfec_model* model, uint32_t r, uint32_t* iterations, uint32_t* converged,
                    uint32_t* crc_ok);
 void sfec_harq_clear(sfec_model* model);
+
+// Polar codes. kind holds one PolarKind per position (N entries, at most 1,024).
+void sfec_polar_reliability(uint16_t* sequence);
+void sfec_polar_subblock(uint32_t n, uint16_t* pattern);
+int sfec_polar_channel(uint32_t e, uint32_t* pattern);
+// mode: 0 repeat, 1 puncture, 2 shorten; returns log2 N
+int sfec_polar_construct(uint32_t k, uint32_t e, uint32_t n_max, uint32_t n_pc, uint32_t n_pc_wm, uint8_t* kind,
+                         uint32_t* mode);
+int sfec_polar_construct_uci(uint32_t a, uint32_t k, uint32_t e, uint8_t* kind, uint32_t* mode);
+// UCI segment of A payload bits: K bits c (payload and CRC) to N codeword bits and E channel bits
+int sfec_polar_encode_uci(uint32_t a, uint32_t k, uint32_t e, const uint8_t* c, uint8_t* codeword, uint8_t* channel);
+int sfec_polar_rate_recover_uci(uint32_t a, uint32_t k, uint32_t e, const int8_t* llrs, int8_t* lambda);
+// count codewords of one code; lambda, bits (K each) and the summaries laid out one after another
+int sfec_polar_decode_many(uint32_t log2_n, const uint8_t* kind, const int8_t* lambda, uint32_t count,
+                           uint32_t crc11, uint8_t* bits, uint32_t* crc_ok, uint32_t* metric, uint32_t* crc_paths);
+// Last job's segment s: decoder input (N values) and chosen path
+int sfec_polar_job_segment(const sfec_model* model, uint32_t s, int8_t* lambda, uint8_t* bits, uint32_t* metric,
+                           uint32_t* crc_paths, uint32_t* crc_ok);
 uint32_t sfec_harq_sticky(const sfec_model* model);
 uint32_t sfec_harq_regions(const sfec_model* model, uint64_t* begin_end, uint32_t max_regions);
+
+// LDPC encode: one block of the ring 1 descriptor's plan. info holds K' bits, codeword gets
+// N+2Z bits and bits E_r bits; both return the count written.
+int sfec_ldenc_block(const uint8_t desc[64], const uint8_t* info, uint8_t* codeword, size_t size);
+int sfec_ldenc_rate_match(const uint8_t desc[64], uint32_t r, const uint8_t* codeword, uint8_t* bits, size_t size);
+
+// Polar encode: plan of a ring 3 descriptor (mode 0 repeat, 1 puncture, 2 shorten), info gets
+// the K information positions; sfec_penc_bits writes E coded bits and returns E.
+typedef struct {
+  int32_t valid;
+  uint32_t a_padded, k, e, log2_n, n, mode, pre_frozen;
+} sfec_penc_plan_t;
+
+int sfec_penc_plan(const uint8_t desc[64], sfec_penc_plan_t* plan, uint16_t* info, uint32_t max_info);
+int sfec_penc_crc_block(const uint8_t desc[64], uint8_t* bits, size_t size);
+int sfec_penc_bits(const uint8_t desc[64], uint8_t* bits, size_t size);
 
 #ifdef __cplusplus
 }

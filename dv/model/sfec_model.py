@@ -240,3 +240,181 @@ class Model:
         buffer = np.zeros(16, np.uint64)
         count = _lib.sfec_harq_regions(self._handle, buffer, 8)
         return [(int(buffer[2 * i]), int(buffer[2 * i + 1])) for i in range(count)]
+
+
+# POLAR CODES
+POLAR_FROZEN, POLAR_INFO, POLAR_PC = 0, 1, 2
+POLAR_REPEAT, POLAR_PUNCTURE, POLAR_SHORTEN = 0, 1, 2
+
+_u16p = np.ctypeslib.ndpointer(np.uint16, flags="C_CONTIGUOUS")
+_lib.sfec_polar_reliability.argtypes = [_u16p]
+_lib.sfec_polar_subblock.argtypes = [_u32, _u16p]
+_lib.sfec_polar_channel.argtypes = [_u32, _u32p]
+_lib.sfec_polar_construct.argtypes = [_u32] * 5 + [_u8p, ctypes.POINTER(_u32)]
+_lib.sfec_polar_construct_uci.argtypes = [_u32] * 3 + [_u8p, ctypes.POINTER(_u32)]
+_lib.sfec_polar_encode_uci.argtypes = [_u32] * 3 + [_u8p, _u8p, _u8p]
+_lib.sfec_polar_rate_recover_uci.argtypes = [_u32] * 3 + [_i8p, _i8p]
+_lib.sfec_polar_decode_many.argtypes = [_u32, _u8p, _i8p, _u32, _u32, _u8p, _u32p, _u32p, _u32p]
+_lib.sfec_polar_job_segment.argtypes = [ctypes.c_void_p, _u32, _i8p, _u8p, ctypes.POINTER(_u32),
+                                        ctypes.POINTER(_u32), ctypes.POINTER(_u32)]
+
+
+def polar_descriptor(a, e, llr_addr=0, out_addr=0, cookie=0):
+    words = [0] * 16
+    words[0] = cookie & 0xFFFF
+    words[1] = a & 0x7FF
+    words[2] = e & 0x7FFF
+    for w, addr in ((3, llr_addr), (5, out_addr)):
+        words[w] = addr & 0xFFFFFFFF
+        words[w + 1] = (addr >> 32) & 0xFF
+    return struct.pack("<16I", *words)
+
+
+def polar_reliability():
+    out = np.zeros(1024, np.uint16)
+    _lib.sfec_polar_reliability(out)
+    return out
+
+
+def polar_subblock(n):
+    out = np.zeros(n, np.uint16)
+    _lib.sfec_polar_subblock(n, out)
+    return out
+
+
+def polar_channel(e):
+    out = np.zeros(e, np.uint32)
+    _lib.sfec_polar_channel(e, out)
+    return out
+
+
+def polar_construct(k, e, n_max=10, n_pc=0, n_pc_wm=0):
+    """Returns (kind per position, mode)"""
+    kind = np.zeros(1024, np.uint8)
+    mode = _u32()
+    log2_n = _check(_lib.sfec_polar_construct(k, e, n_max, n_pc, n_pc_wm, kind, ctypes.byref(mode)), "construct")
+    return kind[:1 << log2_n].copy(), mode.value
+
+
+def polar_construct_uci(a, k, e):
+    kind = np.zeros(1024, np.uint8)
+    mode = _u32()
+    log2_n = _check(_lib.sfec_polar_construct_uci(a, k, e, kind, ctypes.byref(mode)), "construct_uci")
+    return kind[:1 << log2_n].copy(), mode.value
+
+
+def polar_encode_uci(a, k, e, c):
+    """K bits c to (codeword, channel bits) of one UCI segment"""
+    codeword = np.zeros(1024, np.uint8)
+    channel = np.zeros(e, np.uint8)
+    log2_n = _check(_lib.sfec_polar_encode_uci(a, k, e, np.ascontiguousarray(c, np.uint8), codeword, channel),
+                    "encode_uci")
+    return codeword[:1 << log2_n].copy(), channel
+
+
+def polar_rate_recover_uci(a, k, e, llrs):
+    out = np.zeros(1024, np.int8)
+    log2_n = _check(_lib.sfec_polar_rate_recover_uci(a, k, e, np.ascontiguousarray(llrs, np.int8), out),
+                    "rate_recover_uci")
+    return out[:1 << log2_n].copy()
+
+
+def polar_decode(kind, lambdas, crc11):
+    """lambdas: one input or a (count, N) array; returns (bits, crc_ok, metric, crc_paths)"""
+    kind = np.ascontiguousarray(kind, np.uint8)
+    lambdas = np.ascontiguousarray(np.atleast_2d(lambdas), np.int8)
+    n = kind.size
+    log2_n = n.bit_length() - 1
+    count = lambdas.shape[0]
+    k = int(np.sum(kind == POLAR_INFO))
+    bits = np.zeros((count, k), np.uint8)
+    crc_ok, metric, crc_paths = (np.zeros(count, np.uint32) for _ in range(3))
+    _check(_lib.sfec_polar_decode_many(log2_n, kind, lambdas, count, int(crc11), bits, crc_ok, metric, crc_paths),
+           "polar_decode")
+    return bits, crc_ok, metric, crc_paths
+
+
+def polar_job_segments(model):
+    """Decoder input and chosen path of every segment of the model's last ring 2 job"""
+    segments = []
+    s = 0
+    while True:
+        lam = np.zeros(1024, np.int8)
+        bits = np.zeros(1024, np.uint8)
+        metric, crc_paths, crc_ok = _u32(), _u32(), _u32()
+        if _lib.sfec_polar_job_segment(model._handle, s, lam, bits, ctypes.byref(metric), ctypes.byref(crc_paths),
+                                       ctypes.byref(crc_ok)) < 0:
+            return segments
+        segments.append({"lambda": lam, "bits": bits, "metric": metric.value, "crc_paths": crc_paths.value,
+                         "crc_ok": crc_ok.value})
+        s += 1
+
+
+# ENCODERS
+class PencPlan(ctypes.Structure):
+    _fields_ = [("valid", ctypes.c_int32)] + [
+        (name, ctypes.c_uint32) for name in ("a_padded", "k", "e", "log2_n", "n", "mode", "pre_frozen")]
+
+
+_lib.sfec_ldenc_block.argtypes = [ctypes.c_char_p, _u8p, _u8p, _sz]
+_lib.sfec_ldenc_rate_match.argtypes = [ctypes.c_char_p, _u32, _u8p, _u8p, _sz]
+_lib.sfec_penc_plan.argtypes = [ctypes.c_char_p, ctypes.POINTER(PencPlan),
+                                np.ctypeslib.ndpointer(np.uint16, flags="C_CONTIGUOUS"), _u32]
+_lib.sfec_penc_crc_block.argtypes = [ctypes.c_char_p, _u8p, _sz]
+_lib.sfec_penc_bits.argtypes = [ctypes.c_char_p, _u8p, _sz]
+
+
+def encode_descriptor(tbs, bg, qm, layers, rv, g, lbrm=False, tbs_lbrm=0, in_addr=0, out_addr=0, cookie=0):
+    return decode_descriptor(tbs, bg, qm, layers, rv, g, max_iter=0, lbrm=lbrm, tbs_lbrm=tbs_lbrm,
+                             llr_addr=in_addr, out_addr=out_addr, cookie=cookie)
+
+
+def polar_encode_descriptor(payload, e, pbch=False, rnti=0, out_addr=0, cookie=0, payload_bits=None):
+    payload = np.asarray(payload, np.uint8)
+    field = np.zeros(160, np.uint8)
+    field[:payload.size] = payload
+    words = [0] * 16
+    words[0] = cookie & 0xFFFF
+    words[1] = ((payload.size if payload_bits is None else payload_bits) & 0xFF) | (int(pbch) << 8) \
+        | ((rnti & 0xFFFF) << 16)
+    words[2] = e & 0x7FF
+    words[8] = out_addr & 0xFFFFFFFF
+    words[9] = (out_addr >> 32) & 0xFF
+    raw = bytearray(struct.pack("<16I", *words))
+    raw[12:32] = np.packbits(field).tobytes()
+    return bytes(raw)
+
+
+def ldpc_encode_block(desc, info):
+    codeword = np.zeros(68 * 384, np.uint8)
+    count = _check(_lib.sfec_ldenc_block(desc, np.ascontiguousarray(info, np.uint8), codeword, codeword.size),
+                   "ldpc_encode_block")
+    return codeword[:count].copy()
+
+
+def ldpc_rate_match(desc, r, codeword):
+    bits = np.zeros(1 << 24, np.uint8)
+    count = _check(_lib.sfec_ldenc_rate_match(desc, r, np.ascontiguousarray(codeword, np.uint8), bits, bits.size),
+                   "ldpc_rate_match")
+    return bits[:count].copy()
+
+
+def polar_encode_plan(desc):
+    p = PencPlan()
+    info = np.zeros(1024, np.uint16)
+    _check(_lib.sfec_penc_plan(desc, ctypes.byref(p), info, info.size), "polar_encode_plan")
+    result = {name: getattr(p, name) for name, _ in PencPlan._fields_}
+    result["info"] = info[:p.k].astype(int) if p.valid else None
+    return result
+
+
+def polar_crc_block(desc):
+    bits = np.zeros(256, np.uint8)
+    count = _check(_lib.sfec_penc_crc_block(desc, bits, bits.size), "polar_crc_block")
+    return bits[:count].copy()
+
+
+def polar_encode_bits(desc):
+    bits = np.zeros(2048, np.uint8)
+    count = _check(_lib.sfec_penc_bits(desc, bits, bits.size), "polar_encode_bits")
+    return bits[:count].copy()

@@ -4,6 +4,7 @@
 #include <sstream>
 
 #include "env.h"
+#include "polar.h"
 #include "sfec_regs.h"
 
 static constexpr uint64_t kDescRingBase = 0x78'0000'0000ull;
@@ -153,13 +154,18 @@ void Env::load_case(const std::string& dir) {
   }
 }
 
-Job& Env::add_unsupported(int ring, uint16_t cookie) {
+Job& Env::add_invalid(int ring, uint16_t cookie) {
   auto job = std::make_unique<Job>();
   job->id = int(jobs.size());
   job->name = "ring" + std::to_string(ring) + "_" + std::to_string(job->id);
   job->ring = ring;
   for (auto& w : job->desc) w = uint32_t(sim.rng());
   job->desc[0] = (job->desc[0] & 0xFFFF0000u) | cookie;
+
+  // Random words with the payload size out of range, so the job must touch no memory
+  if (ring == 1) job->desc[1] = (job->desc[1] & ~0x1FFFFFu) | uint32_t(sim.uniform(0, 23));
+  if (ring == 2) job->desc[1] = (job->desc[1] & ~0x7FFu) | uint32_t(sim.uniform(0, 11));
+  if (ring == 3) job->desc[1] = (job->desc[1] & ~0x1FFu) | uint32_t(sim.uniform(141, 255));
   jobs.push_back(std::move(job));
   return *jobs.back();
 }
@@ -179,6 +185,14 @@ void Env::grant(Job& job) {
       uint64_t base = job.key(key) & ~uint64_t(kTrapSize - 1);
       axi.traps.push_back({{base, base + kTrapSize}, -1, true, true, "the buffers of invalid job " + job.name});
     }
+  }
+  if (job.encode) {
+    grant_encode(*this, job);
+    return;
+  }
+  if (job.polar) {
+    grant_polar(*this, job);
+    return;
   }
   if (job.ring != 0) return;
   auto raw = desc_bytes(job.desc);
@@ -428,8 +442,18 @@ void Env::complete(int r, const Completion& completion) {
   std::array<uint8_t, 64> expected{};
   if (job.fetch_error) {
     expected = sfec::completion_record(0, sfec::Status::FetchError, job.index, nullptr);
+  } else if (job.encode) {
+    check_encode(*this, job, completion);
+    revoke(job);
+    if (on_complete) on_complete(job);
+    return;
+  } else if (job.polar) {
+    check_polar(*this, job, completion);
+    revoke(job);
+    if (on_complete) on_complete(job);
+    return;
   } else if (r != 0) {
-    expected = sfec::completion_record(uint16_t(job.desc[0]), sfec::Status::Unsupported, job.index, nullptr);
+    expected = sfec::completion_record(uint16_t(job.desc[0]), sfec::Status::InvalidParam, job.index, nullptr);
   } else {
     check_decode(job, completion);
     revoke(job);

@@ -14,6 +14,8 @@ struct Job {
   std::map<std::string, std::string> keys;  // manifest fields
   bool trap = false;
   bool sync_before = false;
+  bool encode = false;  // ring 1 or 3 job checked against the encoder models
+  bool polar = false;   // ring 2 job checked against the polar decode model
 
   int expect_status = -1;     // status the test requires, -1 to take the model's alone
   bool harq_intact = false;   // HARQ writes all acknowledged before the job's error
@@ -45,7 +47,7 @@ class Env {
   void boot(int reset_cycles = 20);
   void setup_rings(int size_log2 = 4);
   void load_case(const std::string& dir);
-  Job& add_unsupported(int ring, uint16_t cookie);
+  Job& add_invalid(int ring, uint16_t cookie);
   Job& job(const std::string& name);
   void set_memory_fast();
   void set_memory_throughput();
@@ -96,6 +98,11 @@ class Env {
   std::vector<std::pair<int, Range>> deferred_;
   std::deque<WriteBurst> harq_log_;  // acknowledged ID 1 bursts no completed job has claimed
 };
+
+// ENCODE RINGS (encode.cpp)
+void load_encode_jobs(Env& env);
+void grant_encode(Env& env, Job& job);
+void check_encode(Env& env, Job& job, const Completion& completion);
 
 int run_test(Env& env, const std::string& name);
 extern const std::vector<std::string> kTestNames;

@@ -5,6 +5,7 @@
 #include <fstream>
 
 #include "tb.h"
+#include "../coverage/sfec_coverage.h"
 
 // SIMULATION CORE
 Sim::Sim(int argc, char** argv, uint64_t seed) : context(new VerilatedContext), rng(seed) {
@@ -16,7 +17,10 @@ Sim::Sim(int argc, char** argv, uint64_t seed) : context(new VerilatedContext), 
   top->eval();
 }
 
-Sim::~Sim() { top->final(); }
+Sim::~Sim() {
+  top->final();
+  sfec_write_coverage(context.get());
+}
 
 void Sim::step() {
   if (cycle >= watchdog) fail("watchdog expired after %llu cycles", (unsigned long long)cycle);

@@ -2,6 +2,8 @@
 #include <cstring>
 
 #include "env.h"
+#include "encode.h"
+#include "polar.h"
 #include "sfec_regs.h"
 
 namespace {
@@ -171,7 +173,7 @@ void test_regs(Env& env) {
 
   // Interrupt condition and enable, with one completion on ring 1
   regs.write(SFEC_IRQ_ENABLE, 0);
-  Job& job = env.add_unsupported(1, 0xBEEF);
+  Job& job = env.add_invalid(1, 0xBEEF);
   env.post(job);
   ring.doorbell();
   sim.wait_until([&] { return regs.read(SFEC_IRQ_STATUS) & 2; }, 5000, "IRQ_STATUS[1]");
@@ -182,7 +184,7 @@ void test_regs(Env& env) {
   if (regs.read(ring_reg(1, SFEC_RING_STATUS)) & SFEC_RING_STATUS_BUSY) sim.fail("ring 1 busy after its only job completed");
   ring.lazy_consume = false;
   for (auto& c : ring.service()) {
-    uint32_t expect0 = 0xBEEFu | uint32_t(SFEC_STATUS_UNSUPPORTED) << 16;
+    uint32_t expect0 = 0xBEEFu | uint32_t(SFEC_STATUS_INVALID_PARAM) << 16;
     if (c.words[0] != expect0 || c.words[1] != 0) sim.fail("ring 1 completion words 0x%08x 0x%08x", c.words[0], c.words[1]);
   }
   sim.run(3);
@@ -202,14 +204,14 @@ void test_regs(Env& env) {
   printf("PASS %s\n", sim.test_name.c_str());
 }
 
-// UNSUPPORTED RINGS
-void test_unsupported(Env& env) {
+// INVALID JOBS ON RINGS 1 TO 3
+void test_rings_invalid(Env& env) {
   env.boot();
   env.setup_rings(2);
   std::vector<Job*> list;
   for (int i = 0; i < 60; i++) {
     int ring = 1 + int(env.sim.uniform(0, 2));
-    list.push_back(&env.add_unsupported(ring, uint16_t(env.sim.rng())));
+    list.push_back(&env.add_invalid(ring, uint16_t(env.sim.rng())));
   }
   env.use_irq = false;
   env.run_jobs(std::vector<Job*>(list.begin(), list.begin() + 30), 200000);
@@ -240,7 +242,7 @@ void test_case_latency(Env& env) {
   env.finish();
 }
 
-// Interleaves unsupported-ring traffic with ring 0 and keeps 200-cycle read latency.
+// Interleaves invalid rings 1 to 3 traffic with ring 0 and keeps 200-cycle read latency.
 void test_dr1(Env& env) {
   start(env, 5);
   env.axi.config.read_latency_min = 200;
@@ -249,7 +251,7 @@ void test_dr1(Env& env) {
   size_t decode_jobs = env.jobs.size();
   for (size_t i = 0; i < decode_jobs; i++) {
     list.push_back(env.jobs[i].get());
-    for (int k = 0; k < 3; k++) list.push_back(&env.add_unsupported(1 + k, uint16_t(i * 3 + k)));
+    for (int k = 0; k < 3; k++) list.push_back(&env.add_invalid(1 + k, uint16_t(i * 3 + k)));
   }
   env.run_jobs(list, env.sim.watchdog);
   env.finish();
@@ -337,8 +339,8 @@ void test_err_desc_fetch(Env& env) {
   env.doorbell_batch = 1;
   std::vector<Job*> list;
   for (auto& job : env.jobs) list.push_back(job.get());
-  Job& unsupported = env.add_unsupported(2, 0x77);
-  list.push_back(&unsupported);
+  Job& invalid_job = env.add_invalid(2, 0x77);
+  list.push_back(&invalid_job);
   Job& victim = *list[2];
   add_error(env, false, 0, {env.rings[0]->desc_slot(2), env.rings[0]->desc_slot(2) + 64}, -1, 0, 3);
   add_error(env, false, 0, {env.rings[2]->desc_slot(0), env.rings[2]->desc_slot(0) + 64}, -1, 0, 2);
@@ -346,7 +348,7 @@ void test_err_desc_fetch(Env& env) {
     env.run_jobs({job}, 400000);
     if (job == &victim && !job->fetch_error) env.sim.fail("the failed fetch did not hit job %s", job->name.c_str());
   }
-  if (!unsupported.fetch_error) env.sim.fail("the failed fetch on ring 2 did not hit its descriptor");
+  if (!invalid_job.fetch_error) env.sim.fail("the failed fetch on ring 2 did not hit its descriptor");
   require_hit(env);
   env.finish();
 }
@@ -617,7 +619,7 @@ void test_mix(Env& env, bool irq) {
   size_t decode_jobs = env.jobs.size();
   for (size_t i = 0; i < decode_jobs; i++) {
     list.push_back(env.jobs[i].get());
-    if (env.sim.chance(0.3)) list.push_back(&env.add_unsupported(1 + int(env.sim.uniform(0, 2)), uint16_t(i)));
+    if (env.sim.chance(0.3)) list.push_back(&env.add_invalid(1 + int(env.sim.uniform(0, 2)), uint16_t(i)));
   }
   env.doorbell_batch = 1 + uint32_t(env.sim.uniform(0, 4));
   env.run_jobs(list, env.sim.watchdog);
@@ -642,7 +644,7 @@ void test_mix_errors(Env& env) {
   size_t decode_jobs = env.jobs.size();
   for (size_t i = 0; i < decode_jobs; i++) {
     list.push_back(env.jobs[i].get());
-    if (env.sim.chance(0.2)) list.push_back(&env.add_unsupported(3, uint16_t(i)));
+    if (env.sim.chance(0.2)) list.push_back(&env.add_invalid(3, uint16_t(i)));
   }
   env.run_jobs(list, env.sim.watchdog);
   int hits = 0;
@@ -686,6 +688,40 @@ void test_throughput(Env& env) {
   }
 }
 
+// Retransmissions of the throughput run's blocks. The RV0 pass fills the soft buffers and is
+// not timed. The counters are cleared before the RV2 pass is posted.
+void test_throughput_retx(Env& env) {
+  start(env, 5);
+  env.set_memory_throughput();
+  env.doorbell_batch = 32;
+  std::vector<Job*> fill, retx;
+  for (auto& job : env.jobs) (job->key("combine") ? retx : fill).push_back(job.get());
+  if (fill.empty() || retx.empty()) env.sim.fail("the case needs RV0 jobs and combining RV2 jobs");
+  env.run_jobs(fill, env.sim.watchdog);
+  uint32_t blocks = 0;
+  for (Job* job : retx) blocks += uint32_t(job->key("c"));
+  uint32_t decoded_before = env.regs.read(SFEC_BLOCKS_DECODED);
+  env.regs.write(SFEC_PERF_CTRL, 1);
+  env.run_jobs(retx, env.sim.watchdog);
+  uint32_t cycles = env.regs.read(SFEC_CYCLE_COUNT);
+  uint32_t busy0 = env.regs.read(SFEC_ENGINE0_BUSY);
+  uint32_t busy1 = env.regs.read(SFEC_ENGINE1_BUSY);
+  uint32_t decoded = env.regs.read(SFEC_BLOCKS_DECODED);
+  double gbps = 8424.0 * blocks * 333e6 / cycles / 1e9;
+  double pct0 = 100.0 * busy0 / cycles, pct1 = 100.0 * busy1 / cycles;
+  printf("THROUGHPUT-RETX %u RV2 blocks after %u RV0 blocks, %u cycles\n", blocks, decoded_before, cycles);
+  printf("THROUGHPUT-RETX decoded %.3f Gb/s at 333 MHz (target >= 4.0)\n", gbps);
+  printf("THROUGHPUT-RETX engine 0 busy %.1f%%, engine 1 busy %.1f%% (target >= 85%% each)\n", pct0, pct1);
+  printf("THROUGHPUT-RETX %.0f cycles per block\n", double(cycles) / blocks);
+  if (decoded != blocks) env.sim.fail("BLOCKS_DECODED is %u after %u retransmitted blocks", decoded, blocks);
+  env.finish();
+  if (!(gbps >= 4.0 && pct0 >= 85.0 && pct1 >= 85.0)) {
+    printf("FAIL %s: throughput target missed\n", env.sim.test_name.c_str());
+    fflush(stdout);
+    std::_Exit(1);
+  }
+}
+
 struct Entry {
   const char* name;
   std::function<void(Env&)> run;
@@ -694,7 +730,7 @@ struct Entry {
 
 const std::vector<Entry> kTests = {
     {"regs", test_regs, 200000},
-    {"unsupported", test_unsupported, 400000},
+    {"rings-invalid", test_rings_invalid, 400000},
     {"dec-single", test_case, 400000},
     {"dec-multi", test_case, 600000},
     {"dec-c152", test_case_latency, 3000000},
@@ -722,6 +758,7 @@ const std::vector<Entry> kTests = {
     {"mix-3", [](Env& env) { test_mix(env, true); }, 3000000},
     {"mix-errors", test_mix_errors, 3000000},
     {"throughput", test_throughput, 1500000},
+    {"throughput-retx", test_throughput_retx, 3000000},
     {"dr1-retx-latency", test_dr1, 2000000},
     {"dr2-rv3-wrap", test_case, 600000},
     {"dr2-e-above-3ncb", test_case, 600000},
@@ -736,6 +773,42 @@ const std::vector<Entry> kTests = {
     {"rev2-late-payload-error", test_late_payload_error, 1000000},
     {"rev2-rep-order", test_case, 400000},
     {"rev2-payload-error-early", test_early_payload_error, 1500000},
+    {"pdec-modes", test_pdec_case, 1500000},
+    {"pdec-sizes", test_pdec_hostile, 1500000},
+    {"pdec-pc", test_pdec_case, 1000000},
+    {"pdec-crc-fail", test_pdec_crc_fail, 1000000},
+    {"pdec-invalid", test_pdec_invalid, 600000},
+    {"pdec-err-llr-read", test_pdec_err_llr_read, 1000000},
+    {"pdec-err-payload-write", test_pdec_err_payload_write, 1000000},
+    {"pdec-reset-mid", test_pdec_reset_mid, 1500000},
+    {"pdec-mix", test_pdec_mix, 3000000},
+    {"enc-basic", test_encode_case, 600000},
+    {"enc-zsweep-bg1", test_encode_case, 2000000},
+    {"enc-zsweep-bg2", test_encode_case, 2000000},
+    {"enc-qm", test_encode_hostile, 1000000},
+    {"enc-rv", test_encode_case, 1000000},
+    {"enc-lbrm", test_encode_case, 1000000},
+    {"enc-multi", test_encode_case, 1500000},
+    {"enc-c152", test_encode_case, 4000000},
+    {"enc-bg2-short", test_encode_case, 400000},
+    {"enc-crc16", test_encode_case, 400000},
+    {"enc-invalid", test_encode_invalid, 600000},
+    {"enc-err-read", test_encode_err_read, 1000000},
+    {"enc-err-write", test_encode_err_write, 1000000},
+    {"enc-reset-mid", test_encode_reset, 2000000},
+    {"enc-mix", test_encode_mix, 3000000},
+    {"dr1-all-rings", test_dr1_all_rings, 4000000},
+    {"enc-loop", test_encode_loop, 1500000},
+    {"enc-cycles", test_encode_cycles, 1500000},
+    {"penc-a", test_encode_case, 1500000},
+    {"penc-al", test_encode_case, 600000},
+    {"penc-pbch", test_encode_case, 400000},
+    {"penc-rnti", test_encode_case, 400000},
+    {"penc-e", test_encode_case, 600000},
+    {"penc-invalid", test_encode_invalid, 600000},
+    {"penc-err-write", test_encode_err_write, 600000},
+    {"penc-reset-mid", test_encode_reset, 1500000},
+    {"penc-mix", test_encode_mix, 2000000},
 };
 
 }  // namespace

@@ -6,15 +6,22 @@ TOPTB_DEPS := $(TOPTB_SRCS) $(wildcard dv/tb/*.h) include/sfec_regs.h
 
 # Each test runs with its own fixed seed, used for the harness and for the random flop state.
 TOPTB_LIST := \
-  regs:101 unsupported:102 dec-single:103 dec-multi:104 dec-c152:105 dec-qm:106 dec-rv:107 \
+  regs:101 rings-invalid:102 dec-single:103 dec-multi:104 dec-c152:105 dec-qm:106 dec-rv:107 \
   dec-lbrm:108 dec-bg2-short:109 dec-z2:110 dec-z384:111 dec-zsweep:112 harq-b2b:113 invalid:114 \
   err-desc-fetch:115 err-llr-read:116 err-harq-read:117 err-harq-write:118 err-payload-write:119 \
   err-cpl-write:120 poison-sticky:121 reset-alone:122 reset-mid:123 reset-first-access:124 \
-  mix-1:125 mix-2:126 mix-3:127 throughput:128 dr1-retx-latency:129 dr2-rv3-wrap:130 \
+  mix-1:125 mix-2:126 mix-3:127 throughput:128 dr1-retx-latency:129 dr1-all-rings:145 dr2-rv3-wrap:130 \
   dr2-e-above-3ncb:131 dr3-packed-rows:132 dr4-packed-error:133 dr5-poison-harq-write:134 \
   dr5-poison-llr-read:135 dr6-unequal-e:136 dr9-early-term:137 rev2-span:138 rev2-own-read:139 \
   rev2-late-payload-error:140 rev2-rep-order:141 mix-errors:142 \
-  rev2-payload-error-early:143
+  rev2-payload-error-early:143 throughput-retx:144 \
+  pdec-modes:201 pdec-sizes:202 pdec-pc:203 pdec-crc-fail:204 pdec-invalid:205 pdec-err-llr-read:206 \
+  pdec-err-payload-write:207 pdec-reset-mid:208 pdec-mix:209 \
+  enc-basic:301 enc-zsweep-bg1:302 enc-zsweep-bg2:303 enc-qm:304 enc-rv:305 enc-lbrm:306 \
+  enc-multi:307 enc-c152:308 enc-bg2-short:309 enc-crc16:310 enc-invalid:311 enc-err-read:312 \
+  enc-err-write:313 enc-reset-mid:314 enc-mix:315 enc-loop:316 enc-cycles:317 \
+  penc-a:331 penc-al:332 penc-pbch:333 penc-rnti:334 penc-e:335 penc-invalid:336 \
+  penc-err-write:337 penc-reset-mid:338 penc-mix:339
 
 TOPTB_NAMES   := $(foreach t,$(TOPTB_LIST),$(firstword $(subst :, ,$(t))))
 TOPTB_TARGETS := $(addprefix test-top-,$(TOPTB_NAMES))
@@ -31,7 +38,7 @@ $(TOPTB_BIN): $(SIM_FILES) $(TOPTB_DEPS) $(SFEC_MODEL_LIB)
 	flock $(TOPTB_DIR)/build.lock $(MAKE) --no-print-directory TOPTB_LOCKED=1 $@
 else
 $(TOPTB_BIN): $(SIM_FILES) $(TOPTB_DEPS) $(SFEC_MODEL_LIB)
-	$(VERILATOR) --cc --exe --build -j 4 --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
+	$(VERILATOR) $(SIM_COVERAGE) --cc --exe --build -j 4 --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
 	  --top-module $(TOP) -Mdir $(TOPTB_DIR)/obj -o Vsfec_top \
 	  -CFLAGS "-O2 -std=c++17 -I$(abspath dv/tb) -I$(SFEC_MODEL_INC) -I$(abspath include)" \
 	  rtl/lint.vlt $(SIM_FILES) $(abspath $(TOPTB_SRCS)) $(SFEC_MODEL_LIB) > $(TOPTB_DIR)/build.log 2>&1 \
@@ -41,9 +48,11 @@ endif
 .PHONY: $(TOPTB_TARGETS) throughput
 $(TOPTB_TARGETS): test-top-%: $(TOPTB_BIN)
 	@mkdir -p $(TOPTB_DIR)/$*
-	@case=dv/tests/cases/$*.case; out=$(TOPTB_DIR)/$*; \
-	if [ -f $$case ] && ! { [ $$out/manifest.txt -nt $$case ] && [ $$out/manifest.txt -nt dv/tests/ldpc_image.py ]; }; then \
-	  $(PYTHON) dv/tests/ldpc_image.py $$case $$out || exit 1; fi
+	@case=dv/tests/cases/$*.case; out=$(TOPTB_DIR)/$*; gen=dv/tests/ldpc_image.py; \
+	case $* in pdec-*) gen=dv/tests/polar_image.py;; enc-*|penc-*|dr1-all-*) gen=dv/tests/encode_image.py;; esac; \
+	if [ -f $$case ] && ! { [ $$out/manifest.txt -nt $$case ] && [ $$out/manifest.txt -nt $$gen ] && \
+	  [ $$out/manifest.txt -nt dv/tests/ldpc_image.py ]; }; then \
+	  $(PYTHON) $$gen $$case $$out || exit 1; fi
 	$(TOPTB_BIN) +test=$* +cases=$(TOPTB_DIR)/$* +seed=$(call toptb_seed,$*) \
 	  +verilator+rand+reset+2 +verilator+seed+$(call toptb_seed,$*)
 

@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <chrono>
+#include <ctime>
 #include <cstdio>
 #include <random>
 
@@ -53,10 +54,11 @@ int main() {
   double best_ms = 1e9;
   DecodeOutcome outcome;
   for (int run = 0; run < 5; ++run) {
-    const auto start = std::chrono::steady_clock::now();
+    // Processor time, so that other jobs on a loaded machine do not count
+    const std::clock_t start = std::clock();
     outcome = decode_codeword(input.data(), params);
-    const auto stop = std::chrono::steady_clock::now();
-    best_ms = std::min(best_ms, std::chrono::duration<double, std::milli>(stop - start).count());
+    const std::clock_t stop = std::clock();
+    best_ms = std::min(best_ms, 1000.0 * double(stop - start) / CLOCKS_PER_SEC);
   }
   std::printf("BG1 Z=384 46 rows 8 iterations: %.2f ms\n", best_ms);
   check(best_ms < 10.0, "BG1 Z=384 8-iteration decode under 10 ms");

@@ -534,7 +534,7 @@ def test_job_semantics():
     result = sim.run_job(desc)
     check(p["c"] == 152 and result["status"] == 0 and result["words"][2] & 1, "largest TBS decodes")
 
-    # INVALID_PARAM, FETCH_ERROR and UNSUPPORTED records
+    # INVALID_PARAM and FETCH_ERROR records
     bad = model.decode_descriptor(1004, 0, 2, 1, 0, 3000, cookie=0x77, out_addr=0x5000)
     result = sim.run_job(bad, index=9)
     check(result["status"] == 2 and result["words"][0] == 0x77 | (2 << 16) and result["words"][1] == 9
@@ -542,10 +542,11 @@ def test_job_semantics():
     result = sim.run_job(bad, index=10, errors=model.ERROR_FETCH)
     check(result["status"] == 4 and result["words"][0] == 4 << 16 and result["words"][1] == 10
           and not any(result["words"][2:]), "FETCH_ERROR record with cookie 0")
-    for ring in (1, 2, 3):
+    # The same words on the encode rings: A = 1,004 is no multiple of 8 on ring 1, and A = 236 on ring 3
+    for ring in (1, 3):
         result = sim.run_job(bad, index=3, ring=ring)
-        check(result["status"] == 6 and result["words"][0] == 0x77 | (6 << 16) and not any(result["words"][2:]),
-              f"ring {ring} UNSUPPORTED")
+        check(result["status"] == 2 and result["words"][0] == 0x77 | (2 << 16) and not any(result["words"][2:])
+              and not result["writes"], f"ring {ring} INVALID_PARAM record")
 
     # Precedence: INVALID_PARAM over AXI_ERROR
     result = sim.run_job(bad, errors=model.ERROR_LLR_READ)

@@ -15,10 +15,10 @@ SFEC_MODEL_INC := $(abspath $(MODEL_DIR))
 SFEC_MODEL_LIB := $(abspath $(MODEL_BUILD)/libsfec_model.a)
 SFEC_MODEL_SO := $(abspath $(MODEL_BUILD)/libsfec_model.so)
 
-TESTS += test-model
+TESTS += test-model test-model-encode
 BUILDS += $(SFEC_MODEL_LIB) $(SFEC_MODEL_SO) $(MODEL_BUILD)/model_checks
 
-.PHONY: model-lib test-model bler
+.PHONY: model-lib test-model test-model-encode bler
 
 model-lib: $(SFEC_MODEL_LIB) $(SFEC_MODEL_SO)
 
@@ -40,6 +40,11 @@ $(MODEL_BUILD)/model_checks: $(MODEL_UNIT_DIR)/model_checks.cpp $(SFEC_MODEL_LIB
 test-model: $(SFEC_MODEL_SO) $(MODEL_BUILD)/model_checks
 	$(MODEL_BUILD)/model_checks
 	SFEC_MODEL_SO=$(SFEC_MODEL_SO) $(PYTHON) $(MODEL_UNIT_DIR)/test_model.py
+	SFEC_MODEL_SO=$(SFEC_MODEL_SO) $(PYTHON) $(MODEL_UNIT_DIR)/test_polar.py
+
+test-model-encode: $(SFEC_MODEL_SO)
+	SFEC_MODEL_SO=$(SFEC_MODEL_SO) $(PYTHON) $(MODEL_UNIT_DIR)/test_encode.py
 
 bler: $(SFEC_MODEL_SO)
 	SFEC_MODEL_SO=$(SFEC_MODEL_SO) $(PYTHON) $(MODEL_UNIT_DIR)/bler.py
+	SFEC_MODEL_SO=$(SFEC_MODEL_SO) $(PYTHON) $(MODEL_UNIT_DIR)/bler_polar.py

@@ -1,0 +1,465 @@
+#include <algorithm>
+#include <cmath>
+#include <cstring>
+#include <fstream>
+#include <sstream>
+
+#include "encode.h"
+#include "polar.h"
+#include "sfec_regs.h"
+
+namespace {
+
+constexpr uint64_t kTrapSize = 0x10'0000ull;
+constexpr int kEncodeId = 3;
+constexpr int kPolarEncodeWriteId = 5;
+constexpr int kPolarDecodeId = 4;
+
+std::array<uint8_t, 64> desc_bytes(const std::array<uint32_t, 16>& words) {
+  std::array<uint8_t, 64> raw;
+  for (int w = 0; w < 16; w++)
+    for (int b = 0; b < 4; b++) raw[4 * w + b] = uint8_t(words[w] >> (8 * b));
+  return raw;
+}
+
+std::vector<uint8_t> read_file(Env& env, const std::string& name) {
+  std::ifstream in(env.case_dir + "/" + name, std::ios::binary);
+  if (!in) env.sim.fail("cannot read %s/%s", env.case_dir.c_str(), name.c_str());
+  return std::vector<uint8_t>((std::istreambuf_iterator<char>(in)), std::istreambuf_iterator<char>());
+}
+
+Range out_range(const Job& job) { return {job.key("out_addr"), job.key("out_addr") + job.key("out_bytes")}; }
+Range in_range(const Job& job) { return {job.key("in_addr"), job.key("in_addr") + job.key("in_bytes")}; }
+
+uint32_t status_of(const Job& job) { return job.record[0] >> 16 & 0xFF; }
+
+void allow_ids(Env& env) {
+  auto add = [](std::vector<int>& ids, int id) {
+    if (std::find(ids.begin(), ids.end(), id) == ids.end()) ids.push_back(id);
+  };
+  add(env.monitor.read_ids, kEncodeId);
+  add(env.monitor.write_ids, kEncodeId);
+  add(env.monitor.write_ids, kPolarEncodeWriteId);
+}
+
+void start(Env& env, int size_log2 = 4) {
+  env.boot();
+  env.setup_rings(size_log2);
+  allow_ids(env);
+  env.load_case(env.case_dir);
+  load_encode_jobs(env);
+}
+
+std::vector<Job*> encode_jobs(Env& env) {
+  std::vector<Job*> list;
+  for (auto& job : env.jobs)
+    if (job->encode) list.push_back(job.get());
+  return list;
+}
+
+std::vector<Job*> decode_jobs(Env& env) {
+  std::vector<Job*> list;
+  for (auto& job : env.jobs)
+    if (!job->encode && job->ring == 0) list.push_back(job.get());
+  return list;
+}
+
+Job& copy_job(Env& env, const Job& job) {
+  auto copy = std::make_unique<Job>();
+  copy->id = int(env.jobs.size());
+  copy->name = job.name + "_again";
+  copy->ring = job.ring;
+  copy->desc = job.desc;
+  copy->keys = job.keys;
+  copy->trap = job.trap;
+  copy->encode = job.encode;
+  copy->expect_ok = job.expect_ok;
+  env.jobs.push_back(std::move(copy));
+  return *env.jobs.back();
+}
+
+void add_error(Env& env, bool write, int id, Range range, int owner, int skip, uint8_t resp) {
+  ErrorRule rule;
+  rule.write = write;
+  rule.id = id;
+  rule.range = range;
+  rule.owner = owner;
+  rule.skip = skip;
+  rule.resp = resp;
+  env.axi.errors.push_back(rule);
+}
+
+void require_hit(Env& env) {
+  for (auto& rule : env.axi.errors)
+    if (rule.hits == 0) env.sim.fail("an injected error never matched a transaction; the test did not exercise it");
+}
+
+}  // namespace
+
+// CASE LOADING
+// Lines of the form "encode name=... ring=... desc=w0,...,w15" come from the encode generator.
+void load_encode_jobs(Env& env) {
+  std::ifstream manifest(env.case_dir + "/manifest.txt");
+  if (!manifest) env.sim.fail("cannot read %s/manifest.txt", env.case_dir.c_str());
+  std::string line;
+  while (std::getline(manifest, line)) {
+    std::istringstream words(line);
+    std::string kind, word;
+    words >> kind;
+    if (kind != "encode") continue;
+    auto job = std::make_unique<Job>();
+    job->id = int(env.jobs.size());
+    while (words >> word) {
+      auto eq = word.find('=');
+      job->keys[word.substr(0, eq)] = word.substr(eq + 1);
+    }
+    job->name = job->keys["name"];
+    job->ring = int(job->key("ring"));
+    job->trap = job->key("trap");
+    job->encode = true;
+    std::istringstream desc(job->keys["desc"]);
+    std::string hex;
+    for (int w = 0; w < 16; w++) {
+      if (!std::getline(desc, hex, ',')) env.sim.fail("job %s: descriptor has fewer than 16 words", job->name.c_str());
+      job->desc[w] = uint32_t(std::stoul(hex, nullptr, 16));
+    }
+    if (job->ring != 1 && job->ring != 3) env.sim.fail("job %s: encode jobs run on rings 1 and 3", job->name.c_str());
+    env.jobs.push_back(std::move(job));
+  }
+}
+
+// OWNERSHIP
+void grant_encode(Env& env, Job& job) {
+  if (job.trap) {
+    for (const char* key : {"in_addr", "out_addr"}) {
+      uint64_t base = job.key(key);
+      env.axi.traps.push_back({{base, base + kTrapSize}, -1, true, true, "the buffers of invalid job " + job.name});
+    }
+    return;
+  }
+  if (job.ring == 1) {
+    env.axi.read_windows.push_back({in_range(job), kEncodeId, job.id});
+    job.write_ranges.push_back(out_range(job));
+    env.axi.windows.push_back({out_range(job), kEncodeId, job.id});
+  } else {
+    job.write_ranges.push_back(out_range(job));
+    env.axi.windows.push_back({out_range(job), kPolarEncodeWriteId, job.id});
+  }
+}
+
+// COMPLETION CHECK
+void check_encode(Env& env, Job& job, const Completion& completion) {
+  const char* name = job.name.c_str();
+  auto raw = desc_bytes(job.desc);
+  sfec::JobErrors errors;
+  for (auto& rule : env.axi.errors)
+    if (rule.owner == job.id && rule.hits > 0) (rule.write ? errors.payload_write : errors.llr_read) = true;
+
+  sfec::MemReader reader = [&env](uint64_t address, uint8_t* data, size_t count) {
+    env.shadow.read_block(address, count, data);
+  };
+  sfec::JobResult result = job.ring == 1 ? sfec::run_ldpc_encode_job(raw.data(), job.index, reader, errors)
+                                         : sfec::run_polar_encode_job(raw.data(), job.index, errors);
+  int status = int(result.status);
+  uint32_t got_status = completion.words[0] >> 16 & 0xFF;
+
+  for (int w = 0; w < 16; w++) {
+    uint32_t want;
+    std::memcpy(&want, &result.record[4 * w], 4);
+    bool defined = w < 2 || w >= 10 || result.result_defined;
+    if (defined && completion.words[w] != want)
+      env.sim.fail("job %s (ring %d index %u): completion word %d is 0x%08x, the model gives 0x%08x (model status %d, "
+                   "design %u)",
+                   name, job.ring, job.index, w, completion.words[w], want, status, got_status);
+  }
+  if (job.expect_status >= 0 && status != job.expect_status)
+    env.sim.fail("job %s: the model gives status %d where the test expects %d", name, status, job.expect_status);
+  if (job.trap && status != SFEC_STATUS_INVALID_PARAM)
+    env.sim.fail("job %s: invalid descriptor completed with status %d", name, status);
+  if (!job.trap && !errors.payload_write && !errors.llr_read && status != SFEC_STATUS_OK)
+    env.sim.fail("job %s: the generator built a valid job, the model gives status %d", name, status);
+
+  // Result fields against the generator's own computation
+  if (status == SFEC_STATUS_OK) {
+    uint32_t w2 = completion.words[2];
+    if (job.ring == 1 && (w2 >> 8 & 0xFF) != job.key("c"))
+      env.sim.fail("job %s: num_cb %u, the generator computes %llu", name, w2 >> 8 & 0xFF,
+                   (unsigned long long)job.key("c"));
+    if (job.ring == 3 && ((w2 & 0xF) != job.key("log2_n") || (w2 >> 16 & 0xFF) != job.key("k")))
+      env.sim.fail("job %s: log2_n %u and K %u, the generator computes %llu and %llu", name, w2 & 0xF, w2 >> 16 & 0xFF,
+                   (unsigned long long)job.key("log2_n"), (unsigned long long)job.key("k"));
+  }
+
+  // Coded bits against the model and against py3gpp
+  if (status != SFEC_STATUS_OK) {
+    for (auto& range : job.write_ranges) env.shadow.copy_from(env.memory, range.lo, range.hi - range.lo);
+    return;
+  }
+  if (result.writes.size() != 1) env.sim.fail("job %s: the model gives %zu writes", name, result.writes.size());
+  const sfec::MemWrite& write = result.writes[0];
+  Range range = out_range(job);
+  if (write.addr != range.lo || write.data.size() != range.hi - range.lo)
+    env.sim.fail("job %s: the model writes %zu bytes at 0x%010llx, the generator %llu at 0x%010llx", name,
+                 write.data.size(), (unsigned long long)write.addr, (unsigned long long)(range.hi - range.lo),
+                 (unsigned long long)range.lo);
+  std::vector<uint8_t> expected = read_file(env, job.keys["expect"]);
+  if (expected != write.data) env.sim.fail("job %s: the model's coded bits differ from py3gpp's", name);
+  env.shadow.write_block(write.addr, write.data.size(), write.data.data());
+  uint64_t wrong = 0, first = 0, last = 0;
+  for (uint64_t a = range.lo; a < range.hi; a++) {
+    uint8_t diff = expected[a - range.lo] ^ env.memory.read(a);
+    for (int bit = 0; bit < 8; bit++) {
+      if (!(diff >> (7 - bit) & 1)) continue;
+      uint64_t index = 8 * (a - range.lo) + bit;
+      if (!wrong++) first = index;
+      last = index;
+    }
+  }
+  if (wrong) {
+    uint64_t byte = first / 8;
+    env.sim.fail("job %s: %llu of %llu coded bits differ from py3gpp and the model, bits %llu to %llu; byte %llu is "
+                 "0x%02x, expected 0x%02x",
+                 name, (unsigned long long)wrong, (unsigned long long)(8 * (range.hi - range.lo)),
+                 (unsigned long long)first, (unsigned long long)last, (unsigned long long)byte,
+                 env.memory.read(range.lo + byte), expected[byte]);
+  }
+  env.compared_bytes += range.hi - range.lo;
+}
+
+// TESTS
+void test_encode_case(Env& env) {
+  start(env);
+  env.run(env.sim.watchdog);
+  env.finish();
+}
+
+void test_encode_hostile(Env& env) {
+  start(env);
+  env.set_memory_hostile();
+  env.run(env.sim.watchdog);
+  env.finish();
+}
+
+void test_encode_invalid(Env& env) {
+  start(env);
+  for (Job* job : encode_jobs(env))
+    if (job->trap) job->expect_status = SFEC_STATUS_INVALID_PARAM;
+  env.run(env.sim.watchdog);
+  env.finish();
+}
+
+// An error response on the payload read of job "bad"; the jobs after it must be unaffected.
+void test_encode_err_read(Env& env) {
+  start(env);
+  Job& victim = env.job("bad");
+  victim.expect_status = SFEC_STATUS_AXI_ERROR;
+  add_error(env, false, kEncodeId, in_range(victim), victim.id, int(victim.key("err_skip")), 2);
+  env.run(env.sim.watchdog);
+  require_hit(env);
+  env.finish();
+}
+
+// An error response on a coded-bit write of every job named "bad..."
+void test_encode_err_write(Env& env) {
+  start(env);
+  int victims = 0;
+  for (Job* job : encode_jobs(env)) {
+    if (job->name.rfind("bad", 0) != 0) continue;
+    job->expect_status = SFEC_STATUS_AXI_ERROR;
+    int id = job->ring == 1 ? kEncodeId : kPolarEncodeWriteId;
+    add_error(env, true, id, out_range(*job), job->id, int(job->key("err_skip")), uint8_t(2 + victims % 2));
+    victims++;
+  }
+  if (!victims) env.sim.fail("the case names no job bad");
+  env.run(env.sim.watchdog);
+  require_hit(env);
+  env.finish();
+}
+
+// Resets land while encode jobs are in flight. The register port must serve an access in
+// the first cycle after reset, and the jobs posted afterwards must be exact.
+void test_encode_reset(Env& env) {
+  start(env);
+  std::vector<Job*> list;
+  for (auto& job : env.jobs) list.push_back(job.get());
+  uint64_t encode_writes = 0;
+  auto done = env.axi.on_write_done;
+  env.axi.on_write_done = [&, done](const WriteBurst& burst) {
+    if (burst.id == kEncodeId || burst.id == kPolarEncodeWriteId) encode_writes++;
+    done(burst);
+  };
+  for (int round = 0; round < 2; round++) {
+    for (Job* job : list)
+      if (!job->posted && env.rings[job->ring]->room()) env.post(*job);
+    for (auto& ring : env.rings) ring->doorbell();
+    encode_writes = 0;
+
+    // The reset lands on the B response of a coded-bit write some random time in, so the job
+    // that owns the write has not completed yet.
+    uint64_t extra = env.sim.uniform(0, 1500);
+    env.sim.wait_until([&] { return encode_writes > 0; }, 200000, "the first coded-bit write");
+    env.sim.run(extra);
+    uint64_t writes_before = encode_writes;
+    env.sim.wait_until([&] { return encode_writes > writes_before; }, 200000, "a coded-bit write");
+    bool in_flight = false;
+    for (Job* job : list) in_flight = in_flight || (job->posted && !job->done && job->encode);
+    if (!in_flight) env.sim.fail("no encode job is in flight at the reset; the test does not reset mid-job");
+    env.sim.note("reset %d at cycle %llu, on the B response of a coded-bit write, with %zu other memory transactions "
+                 "outstanding",
+                 round,
+                 (unsigned long long)env.sim.cycle, env.axi.outstanding());
+
+    env.sim.apply_reset(int(env.sim.uniform(1, 10)));
+    env.regs.no_gaps_once = true;
+    env.regs.start_read(SFEC_ID);
+    env.sim.wait_until([&] { return !env.regs.busy(); }, 100, "the first access after reset");
+    if (env.regs.last_rdata != SFEC_ID_VALUE || env.regs.last_rresp != 0)
+      env.sim.fail("first read after reset returned 0x%08x, response %d", env.regs.last_rdata, env.regs.last_rresp);
+    for (int r = 0; r < 4; r++)
+      for (uint32_t offset : {SFEC_RING_DESC_CONS, SFEC_RING_CPL_PROD, SFEC_RING_STATUS})
+        if (env.regs.read(SFEC_RING_BASE(r) + offset) != 0)
+          env.sim.fail("ring %d register 0x%02x reads 0x%x after reset", r, offset, env.regs.last_rdata);
+    if (env.sim.top->irq) env.sim.fail("irq is 0x%x after reset", (unsigned)env.sim.top->irq);
+
+    env.harq = sfec::HarqState();
+    std::vector<Job*> next;
+    for (Job* job : list) {
+      if (job->posted && !job->done) {
+        for (auto& range : job->write_ranges) env.shadow.copy_from(env.memory, range.lo, range.hi - range.lo);
+        job->done = true;
+        next.push_back(&copy_job(env, *job));
+      } else if (!job->posted) {
+        next.push_back(job);
+      }
+    }
+    env.abandon_in_flight();
+    env.setup_rings(4);
+    list = next;
+  }
+  env.run_jobs(list, env.sim.watchdog);
+  env.finish();
+}
+
+// Decode jobs posted behind long encode jobs. Every job completes within the watchdog, and
+// the decode latencies are printed.
+void test_encode_mix(Env& env) {
+  start(env, 5);
+  env.axi.config.read_latency_min = 200;
+  env.axi.config.read_latency_max = 230;
+  std::vector<Job*> encodes = encode_jobs(env), decodes = decode_jobs(env), list;
+  size_t e = 0, d = 0;
+  while (e < encodes.size() || d < decodes.size()) {
+    if (e < encodes.size()) list.push_back(encodes[e++]);
+    for (int k = 0; k < 3 && d < decodes.size(); k++) list.push_back(decodes[d++]);
+  }
+  env.run_jobs(list, env.sim.watchdog);
+  uint64_t worst = 0, encode_span = 0;
+  for (Job* job : decodes) worst = std::max(worst, job->done_cycle - job->post_cycle);
+  for (Job* job : encodes) encode_span = std::max(encode_span, job->done_cycle - job->post_cycle);
+  env.sim.note("%zu decode jobs, longest %llu cycles from post to completion; longest encode job %llu cycles",
+               decodes.size(), (unsigned long long)worst, (unsigned long long)encode_span);
+  env.finish();
+}
+
+// Design review DR-1 with every ring busy: multi-block retransmissions that combine and
+// write back, behind long encode TBs, with polar decode and encode jobs in between, under
+// 200-cycle read latency. Every job must complete within the watchdog.
+void test_dr1_all_rings(Env& env) {
+  start(env, 5);
+  for (auto* ids : {&env.monitor.read_ids, &env.monitor.write_ids})
+    if (std::find(ids->begin(), ids->end(), kPolarDecodeId) == ids->end()) ids->push_back(kPolarDecodeId);
+  load_polar_jobs(env);
+  env.axi.config.read_latency_min = 200;
+  env.axi.config.read_latency_max = 230;
+
+  std::array<std::vector<Job*>, 4> by_ring;
+  for (auto& job : env.jobs) by_ring[job->ring].push_back(job.get());
+  std::vector<Job*> list;
+  std::array<size_t, 4> next{};
+  for (bool more = true; more;) {
+    more = false;
+    for (int ring : {1, 0, 2, 3}) {
+      if (next[ring] < by_ring[ring].size()) list.push_back(by_ring[ring][next[ring]++]);
+      more = more || next[ring] < by_ring[ring].size();
+    }
+  }
+  env.run_jobs(list, env.sim.watchdog);
+
+  uint64_t worst = 0;
+  for (Job* job : by_ring[0]) worst = std::max(worst, job->done_cycle - job->post_cycle);
+  env.sim.note("%zu, %zu, %zu and %zu jobs on rings 0 to 3, longest decode %llu cycles from post to completion",
+               by_ring[0].size(), by_ring[1].size(), by_ring[2].size(), by_ring[3].size(), (unsigned long long)worst);
+  env.finish();
+}
+
+// Loop-back: ring 1 encodes, the testbench adds the case's NumPy noise to the design's coded
+// bits, and ring 0 decodes them with the same descriptor fields.
+void test_encode_loop(Env& env) {
+  start(env);
+  int loops = 0;
+  for (Job* job : encode_jobs(env)) {
+    env.run_jobs({job}, env.sim.watchdog);
+    if (!job->keys.count("loop")) continue;
+    Job& decode = env.job(job->keys["loop"]);
+    uint64_t g = decode.key("g");
+    std::vector<uint8_t> raw_noise = read_file(env, job->keys["noise"]);
+    if (raw_noise.size() < 4 * g) env.sim.fail("noise file of %s holds %zu bytes", job->name.c_str(), raw_noise.size());
+    double scale = std::stod(job->keys["scale"]);
+    uint64_t out = job->key("out_addr"), llr_addr = decode.key("llr_addr");
+    for (uint64_t k = 0; k < g; k++) {
+      float noise;
+      std::memcpy(&noise, &raw_noise[4 * k], 4);
+      int bit = env.memory.read(out + k / 8) >> (7 - k % 8) & 1;
+      double value = std::nearbyint((1.0 - 2.0 * bit + noise) * scale);
+      uint8_t llr = uint8_t(int8_t(std::clamp(value, -128.0, 127.0)));
+      env.memory.write(llr_addr + k, llr);
+      env.shadow.write(llr_addr + k, llr);
+    }
+    env.run_jobs({&decode}, env.sim.watchdog);
+    if (status_of(decode) != SFEC_STATUS_OK) env.sim.fail("loop-back decode %s ends with status %u", decode.name.c_str(), status_of(decode));
+    std::vector<uint8_t> payload = read_file(env, job->keys["payload"]);
+    if (env.memory.bytes(decode.key("out_addr"), payload.size()) != payload)
+      env.sim.fail("loop-back of %s: the decoded payload differs from the encoded one", job->name.c_str());
+    env.sim.note("loop-back %s: %llu coded bits encoded, decoded in %u iterations (sum over %u blocks)",
+                 job->name.c_str(), (unsigned long long)g, decode.record[3], decode.record[2] >> 8 & 0xFF);
+    loops++;
+  }
+  if (!loops) env.sim.fail("the case holds no loop-back job");
+  env.finish();
+}
+
+// Cycles from the doorbell to the last completion record's B response, with fast memory.
+// Jobs named "<figure>_<n>" are grouped by figure and posted together.
+void test_encode_cycles(Env& env) {
+  start(env);
+  env.set_memory_fast();
+  uint64_t last_completion = 0;
+  auto done = env.axi.on_write_done;
+  env.axi.on_write_done = [&, done](const WriteBurst& burst) {
+    if (burst.id == 0) last_completion = env.sim.cycle;
+    done(burst);
+  };
+  std::map<std::string, std::vector<Job*>> groups;
+  std::vector<std::string> order;
+  for (Job* job : encode_jobs(env)) {
+    std::string figure = job->name.substr(0, job->name.rfind('_'));
+    if (!groups.count(figure)) order.push_back(figure);
+    groups[figure].push_back(job);
+  }
+  for (auto& figure : order) {
+    std::vector<Job*>& list = groups[figure];
+    RingDriver& ring = *env.rings[list[0]->ring];
+    ring.consume(uint16_t(ring.completed() - ring.consumed()));
+    for (Job* job : list) env.post(*job);
+    ring.doorbell();
+    uint64_t start_cycle = env.sim.cycle;
+    while (std::any_of(list.begin(), list.end(), [](Job* job) { return !job->done; })) env.service_all();
+    uint64_t cycles = last_completion - start_cycle;
+    uint64_t units = 0;
+    for (Job* job : list) units += job->ring == 1 ? job->key("c") : 1;
+    printf("CYCLES %s: %zu job(s), %llu %s, %llu cycles from doorbell to completion, %.0f cycles per %s\n",
+           figure.c_str(), list.size(), (unsigned long long)units, list[0]->ring == 1 ? "blocks" : "DCIs",
+           (unsigned long long)cycles, double(cycles) / double(units), list[0]->ring == 1 ? "block" : "DCI");
+  }
+  env.finish();
+}

@@ -1,0 +1,33 @@
+TESTS += test-pscl
+
+PSCL_BUILD := $(BUILD)/pscl
+PSCL_BIN := $(PSCL_BUILD)/obj/Vtb_pscl
+PSCL_CASES := $(PSCL_BUILD)/cases.txt
+PSCL_VERILATOR_FLAGS := --cc --exe --build -j 4 --assert -Wall -Wno-fatal \
+	--x-assign unique --x-initial unique -CFLAGS -O2 -CFLAGS -std=c++17 \
+	-CFLAGS -I$(SFEC_MODEL_INC) -LDFLAGS $(SFEC_MODEL_LIB)
+PSCL_SOURCES := rtl/pkg/sfec_pkg.sv -f rtl/common/common.f -f rtl/common/common_sim.f \
+	rtl/intf/sfec_polar_if.sv -f rtl/pscl/pscl.f dv/unit/pscl/tb_pscl.sv dv/unit/pscl/tb_pscl.cpp
+PSCL_DEPENDS := $(wildcard rtl/pkg/*.sv rtl/common/*.sv rtl/common/*.f rtl/intf/*.sv rtl/pscl/*) \
+	dv/unit/pscl/tb_pscl.sv dv/unit/pscl/tb_pscl.cpp dv/model/sfec_model.h $(SFEC_MODEL_LIB)
+PSCL_RUN := +verilator+rand+reset+2
+
+BUILDS += $(PSCL_BIN)
+
+.PHONY: test-pscl
+
+$(PSCL_BIN): $(PSCL_DEPENDS)
+	mkdir -p $(PSCL_BUILD)
+	$(VERILATOR) $(PSCL_VERILATOR_FLAGS) --Mdir $(PSCL_BUILD)/obj --top-module tb_pscl \
+		$(PSCL_SOURCES) > $(PSCL_BUILD)/build.log 2>&1 || (tail -40 $(PSCL_BUILD)/build.log; exit 1)
+
+$(PSCL_CASES): dv/unit/pscl/cases.py $(SFEC_MODEL_SO)
+	mkdir -p $(PSCL_BUILD)
+	SFEC_MODEL_SO=$(SFEC_MODEL_SO) $(PYTHON) dv/unit/pscl/cases.py > $@.tmp && mv $@.tmp $@
+
+# Random backpressure on two seeds, one of them with a reset in mid-decode, then the cycle target
+test-pscl: $(PSCL_BIN) $(PSCL_CASES)
+	$(PSCL_BIN) $(PSCL_RUN) +verilator+seed+11 --cases=$(PSCL_CASES) --seed=11 --gap=0.3 --stall=0.3
+	$(PSCL_BIN) $(PSCL_RUN) +verilator+seed+12 --cases=$(PSCL_CASES) --seed=12 --gap=0.1 --stall=0.5 \
+		--reset-at=30011
+	$(PSCL_BIN) $(PSCL_RUN) +verilator+seed+13 --cases=$(PSCL_CASES) --seed=13 --measure
