@@ -14,82 +14,95 @@ module sfec_harq
 );
 
   // FRONT TO TRACK
-  job_tag_t                 query_job;
-  beat_addr_t               query_start;
-  beat_addr_t               query_end;
-  logic                     older_overlap;
-  logic                     poison_hit;
-  logic                     poison_sticky;
-  logic       [NumJobs-1:0] job_writes_busy;
-  logic       [NumJobs-1:0] job_read_error;
-  logic       [NumJobs-1:0] job_error;
-  logic                     block_valid;
-  job_tag_t                 block_job;
-  logic                     block_first;
-  logic                     block_abort;
-  logic                     dep_valid;
-  logic                     alloc_valid;
-  logic                     alloc_combine;
+  job_tag_t                   query_job;
+  beat_addr_t                 query_start;
+  beat_addr_t                 query_end;
+  logic                       older_overlap;
+  logic                       poison_hit;
+  logic                       poison_sticky;
+  logic         [NumJobs-1:0] job_writes_busy;
+  logic         [NumJobs-1:0] job_read_error;
+  logic         [NumJobs-1:0] job_error;
+  logic                       block_valid;
+  job_tag_t                   block_job;
+  logic                       block_first;
+  logic                       block_abort;
+  logic                       dep_valid;
+  logic                       alloc_valid;
+  logic                       alloc_combine;
+  logic         [NumJobs-1:0] batch_held;
+  logic                       batch_start_valid;
+  job_tag_t                   batch_start_job;
+  logic                       batch_close_valid;
+  job_tag_t                   batch_close_job;
+  batch_count_t               batch_close_blocks;
 
   // RUNS AND BEATS
-  logic                     write_run_valid;
-  logic                     write_run_ready;
-  harq_run_t                write_run;
-  logic                     read_run_valid;
-  logic                     read_run_ready;
-  harq_run_t                read_run;
-  logic                     plan_valid;
-  logic                     plan_ready;
-  harq_plan_t               plan;
-  logic                     stored_valid;
-  logic                     stored_ready;
-  beat_t                    stored_data;
-  logic                     pack_valid;
-  logic                     pack_ready;
-  beat_t                    pack_data;
-  logic                     last_valid;
-  job_tag_t                 last_job;
+  logic                       write_run_valid;
+  logic                       write_run_ready;
+  harq_run_t                  write_run;
+  logic                       read_run_valid;
+  logic                       read_run_ready;
+  harq_run_t                  read_run;
+  logic                       plan_valid;
+  logic                       plan_ready;
+  harq_plan_t                 plan;
+  logic                       stored_valid;
+  logic                       stored_ready;
+  beat_t                      stored_data;
+  logic                       pack_valid;
+  logic                       pack_ready;
+  beat_t                      pack_data;
+  logic                       last_valid;
+  job_tag_t                   last_job;
 
   // MEMORY EVENTS
-  logic                     read_error_valid;
-  job_tag_t                 read_error_job;
-  logic                     reads_done_valid;
-  logic                     burst_issue_valid;
-  job_tag_t                 burst_issue_job;
-  logic                     run_done_valid;
-  job_tag_t                 run_done_job;
-  logic                     response_valid;
-  job_tag_t                 response_job;
-  logic                     response_error;
+  logic                       read_error_valid;
+  job_tag_t                   read_error_job;
+  logic                       reads_done_valid;
+  logic                       burst_issue_valid;
+  job_tag_t                   burst_issue_job;
+  logic                       run_done_valid;
+  job_tag_t                   run_done_job;
+  logic                       response_valid;
+  job_tag_t                   response_job;
+  logic                       response_error;
 
   sfec_harq_front u_front (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .llr_in         (llr_in),
-      .query_job      (query_job),
-      .query_start    (query_start),
-      .query_end      (query_end),
-      .older_overlap  (older_overlap),
-      .poison_hit     (poison_hit),
-      .poison_sticky  (poison_sticky),
-      .job_writes_busy(job_writes_busy),
-      .job_read_error (job_read_error),
-      .block_valid    (block_valid),
-      .block_job      (block_job),
-      .block_first    (block_first),
-      .block_abort    (block_abort),
-      .dep_valid      (dep_valid),
-      .alloc_valid    (alloc_valid),
-      .alloc_combine  (alloc_combine),
-      .write_run_valid(write_run_valid),
-      .write_run_ready(write_run_ready),
-      .write_run      (write_run),
-      .read_run_valid (read_run_valid),
-      .read_run_ready (read_run_ready),
-      .read_run       (read_run),
-      .plan_valid     (plan_valid),
-      .plan_ready     (plan_ready),
-      .plan           (plan)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .llr_in            (llr_in),
+      .query_job         (query_job),
+      .query_start       (query_start),
+      .query_end         (query_end),
+      .older_overlap     (older_overlap),
+      .poison_hit        (poison_hit),
+      .poison_sticky     (poison_sticky),
+      .job_writes_busy   (job_writes_busy),
+      .job_read_error    (job_read_error),
+      .job_error         (job_error),
+      .batch_held        (batch_held),
+      .block_valid       (block_valid),
+      .block_job         (block_job),
+      .block_first       (block_first),
+      .block_abort       (block_abort),
+      .dep_valid         (dep_valid),
+      .alloc_valid       (alloc_valid),
+      .alloc_combine     (alloc_combine),
+      .batch_start_valid (batch_start_valid),
+      .batch_start_job   (batch_start_job),
+      .batch_close_valid (batch_close_valid),
+      .batch_close_job   (batch_close_job),
+      .batch_close_blocks(batch_close_blocks),
+      .write_run_valid   (write_run_valid),
+      .write_run_ready   (write_run_ready),
+      .write_run         (write_run),
+      .read_run_valid    (read_run_valid),
+      .read_run_ready    (read_run_ready),
+      .read_run          (read_run),
+      .plan_valid        (plan_valid),
+      .plan_ready        (plan_ready),
+      .plan              (plan)
   );
 
   sfec_harq_merge u_merge (
@@ -125,24 +138,30 @@ module sfec_harq
   );
 
   sfec_harq_writer u_writer (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .run_valid        (write_run_valid),
-      .run_ready        (write_run_ready),
-      .run              (write_run),
-      .beat_valid       (pack_valid),
-      .beat_ready       (pack_ready),
-      .beat_data        (pack_data),
-      .reads_done_valid (reads_done_valid),
-      .job_error        (job_error),
-      .harq_wr          (harq_wr),
-      .burst_issue_valid(burst_issue_valid),
-      .burst_issue_job  (burst_issue_job),
-      .run_done_valid   (run_done_valid),
-      .run_done_job     (run_done_job),
-      .response_valid   (response_valid),
-      .response_job     (response_job),
-      .response_error   (response_error)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .run_valid         (write_run_valid),
+      .run_ready         (write_run_ready),
+      .run               (write_run),
+      .beat_valid        (pack_valid),
+      .beat_ready        (pack_ready),
+      .beat_data         (pack_data),
+      .reads_done_valid  (reads_done_valid),
+      .batch_start_valid (batch_start_valid),
+      .batch_start_job   (batch_start_job),
+      .batch_close_valid (batch_close_valid),
+      .batch_close_job   (batch_close_job),
+      .batch_close_blocks(batch_close_blocks),
+      .batch_held        (batch_held),
+      .job_error         (job_error),
+      .harq_wr           (harq_wr),
+      .burst_issue_valid (burst_issue_valid),
+      .burst_issue_job   (burst_issue_job),
+      .run_done_valid    (run_done_valid),
+      .run_done_job      (run_done_job),
+      .response_valid    (response_valid),
+      .response_job      (response_job),
+      .response_error    (response_error)
   );
 
   sfec_harq_track u_track (

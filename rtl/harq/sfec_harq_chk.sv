@@ -2,47 +2,54 @@
 module sfec_harq_chk
   import sfec_pkg::*;
 (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           llr_in_valid,
-    input logic                           llr_in_ready,
-    input logic                           llr_in_sop,
+    input logic                                            clk,
+    input logic                                            rst_n,
+    input logic                                            llr_in_valid,
+    input logic                                            llr_in_ready,
+    input logic                                            llr_in_sop,
     // Only the HARQ fields of the input command are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input cb_cmd_t                        llr_in_cmd,
+    input cb_cmd_t                                         llr_in_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                           llr_out_valid,
-    input logic                           llr_out_ready,
-    input logic                           llr_out_sop,
-    input logic                           llr_out_eop,
-    input cb_cmd_t                        llr_out_cmd,
-    input logic       [  ColumnWidth-1:0] llr_out_column,
-    input logic       [   GroupWidth-1:0] llr_out_group,
-    input llr_group_t                     llr_out_llr,
-    input logic                           rd_req_valid,
-    input logic                           rd_req_ready,
-    input beat_addr_t                     rd_req_addr,
-    input logic       [BurstLenWidth-1:0] rd_req_len,
-    input logic                           rd_rsp_valid,
-    input logic                           rd_rsp_ready,
-    input logic                           rd_rsp_last,
-    input logic                           read_buffer_ready,
-    input logic                           reads_done_valid,
-    input logic                           reads_done_full,
-    input logic                           aw_valid,
-    input logic                           aw_ready,
-    input beat_addr_t                     aw_addr,
-    input logic       [BurstLenWidth-1:0] aw_len,
-    input dma_tag_t                       aw_tag,
-    input logic                           w_valid,
-    input logic                           w_ready,
-    input beat_t                          w_data,
-    input logic                           w_last,
-    input logic                           b_valid,
-    input dma_tag_t                       b_tag,
-    input logic                           evt_valid,
-    input job_tag_t                       evt_job,
-    input job_event_e                     evt_code
+    input logic                                            llr_out_valid,
+    input logic                                            llr_out_ready,
+    input logic                                            llr_out_sop,
+    input logic                                            llr_out_eop,
+    input cb_cmd_t                                         llr_out_cmd,
+    input logic                        [  ColumnWidth-1:0] llr_out_column,
+    input logic                        [   GroupWidth-1:0] llr_out_group,
+    input llr_group_t                                      llr_out_llr,
+    input logic                                            rd_req_valid,
+    input logic                                            rd_req_ready,
+    input beat_addr_t                                      rd_req_addr,
+    input logic                        [BurstLenWidth-1:0] rd_req_len,
+    input logic                                            rd_rsp_valid,
+    input logic                                            rd_rsp_ready,
+    input logic                                            rd_rsp_last,
+    input logic                                            read_buffer_ready,
+    input logic                                            reads_done_valid,
+    input logic                                            reads_done_full,
+    input logic                                            batch_close_valid,
+    input logic                                            batch_queue_ready,
+    input logic                                            batch_open,
+    input logic                                            read_run_valid,
+    input logic                                            read_run_ready,
+    input job_tag_t                                        read_run_job,
+    input sfec_harq_pkg::batch_beats_t                     batch_beats,
+    input logic                                            aw_valid,
+    input logic                                            aw_ready,
+    input beat_addr_t                                      aw_addr,
+    input logic                        [BurstLenWidth-1:0] aw_len,
+    input dma_tag_t                                        aw_tag,
+    input logic                                            w_valid,
+    input logic                                            w_ready,
+    input beat_t                                           w_data,
+    input logic                                            w_last,
+    input logic                                            b_valid,
+    input dma_tag_t                                        b_tag,
+    input logic                                            evt_valid,
+    input job_tag_t                                        evt_job,
+    input job_event_e                                      evt_code
 );
 
   localparam int unsigned MaxWrites = 64;
@@ -321,12 +328,12 @@ module sfec_harq_chk
     end
   end
 
-  // A combining block starts only when no write of its job awaits a response
-  a_block_after_job_writes :
+  // Reads of a job, its own or read ahead, are queued only while no write of the job
+  // awaits a response
+  a_read_run_after_job_writes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      llr_in_valid && llr_in_ready && llr_in_sop && llr_in_cmd.harq_combine |->
-      (job_writes_q[llr_in_cmd.job] == '0))
-  else $error("combining block started with writes of its job outstanding");
+      read_run_valid && read_run_ready |-> (job_writes_q[read_run_job] == '0))
+  else $error("HARQ read run queued with writes of its job outstanding");
 
   a_tag_free_at_start :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -334,7 +341,8 @@ module sfec_harq_chk
   else $error("job tag reused while its HARQ writes are outstanding");
 
   // READS AFTER WRITES
-  // A read belongs to the latest combining block whose stored beats hold it. No read is
+  // A read belongs to the latest combining job whose stored beats, at any block's stride,
+  // hold it, since later blocks may be read ahead of their first beat. No read is
   // accepted while a write of that block's job, or of any job whose HARQ region overlaps
   // the job's region, is outstanding, counting a burst on AW in the same cycle.
   typedef struct packed {
@@ -344,13 +352,14 @@ module sfec_harq_chk
 
   region_t                                 job_region_q       [NumJobs];
   region_t                                 read_range_q       [NumJobs];
+  beat_addr_t                              read_stride_q      [NumJobs];
+  sfec_harq_pkg::run_beats_t               read_beats_q       [NumJobs];
   int unsigned                             read_order_q       [NumJobs];
   logic                      [NumJobs-1:0] read_range_valid_q;
   int unsigned                             order_q;
   logic                                    in_sop;
   logic                                    in_reads;
   region_t                                 in_region;
-  region_t                                 in_range;
   sfec_harq_pkg::run_beats_t               in_beats;
   logic                      [NumJobs-1:0] writing;
   logic                                    reader_found;
@@ -358,10 +367,8 @@ module sfec_harq_chk
   logic                                    read_conflict;
 
   assign in_sop = llr_in_valid && llr_in_ready && llr_in_sop;
-  assign in_range.start = llr_in_cmd.harq_addr[AddrWidth-1:BeatBytesLog2];
   assign in_beats = sfec_harq_pkg::span_beats(llr_in_cmd.stored_span);
-  assign in_range.finish = in_range.start + BeatAddrWidth'(in_beats);
-  assign in_region.start = in_range.start;
+  assign in_region.start = llr_in_cmd.harq_addr[AddrWidth-1:BeatBytesLog2];
   assign in_region.finish = llr_in_cmd.harq_region_end[AddrWidth-1:BeatBytesLog2];
   assign in_reads = llr_in_cmd.harq_combine && !llr_in_cmd.skip && (in_beats != '0);
 
@@ -369,12 +376,10 @@ module sfec_harq_chk
     if (!rst_n) begin
       read_range_valid_q <= '0;
       order_q <= 0;
-    end else if (in_sop) begin
+    end else if (in_sop && llr_in_cmd.first) begin
+      read_range_valid_q[llr_in_cmd.job] <= in_reads;
       if (in_reads) begin
-        read_range_valid_q[llr_in_cmd.job] <= 1'b1;
         order_q <= order_q + 1;
-      end else if (llr_in_cmd.first) begin
-        read_range_valid_q[llr_in_cmd.job] <= 1'b0;
       end
     end
   end
@@ -383,9 +388,11 @@ module sfec_harq_chk
     if (in_sop && llr_in_cmd.first) begin
       job_region_q[llr_in_cmd.job] <= in_region;
     end
-    if (in_sop && in_reads) begin
-      read_range_q[llr_in_cmd.job] <= in_range;
-      read_order_q[llr_in_cmd.job] <= order_q;
+    if (in_sop && llr_in_cmd.first && in_reads) begin
+      read_range_q[llr_in_cmd.job]  <= in_region;
+      read_stride_q[llr_in_cmd.job] <= BeatAddrWidth'(sfec_harq_pkg::span_beats(llr_in_cmd.ncb));
+      read_beats_q[llr_in_cmd.job]  <= in_beats;
+      read_order_q[llr_in_cmd.job]  <= order_q;
     end
   end
 
@@ -395,8 +402,12 @@ module sfec_harq_chk
     reader_job = '0;
     latest = 0;
     for (int unsigned job = 0; job < NumJobs; job++) begin
+      beat_addr_t offset;
+      offset = rd_req_addr - read_range_q[job].start;
       if (read_range_valid_q[job] && (read_range_q[job].start <= rd_req_addr) &&
-          (read_last < read_range_q[job].finish) &&
+          (read_last < read_range_q[job].finish) && (read_stride_q[job] != '0) &&
+          ((offset % read_stride_q[job]) + BeatAddrWidth'(rd_req_len) <
+           BeatAddrWidth'(read_beats_q[job])) &&
           (!reader_found || (read_order_q[job] > latest))) begin
         reader_found = 1'b1;
         reader_job = job_tag_t'(job);
@@ -424,7 +435,17 @@ module sfec_harq_chk
 
   a_reads_done_bound :
   assert property (@(posedge clk) disable iff (!rst_n) reads_done_valid |-> !reads_done_full)
-  else $error("HARQ writer lost count of the blocks whose reads are out");
+  else $error("HARQ writer lost count of the blocks whose reads are answered");
+
+  // BATCHES
+  a_batch_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) batch_close_valid |-> batch_queue_ready)
+  else $error("HARQ batch closed with no room in the writer's batch queue");
+
+  a_batch_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      batch_open |-> (32'(batch_beats) <= sfec_harq_pkg::WriteBufferBeats))
+  else $error("HARQ batch holds more write-back beats than the write buffer");
 
   a_done_after_writes :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -457,7 +478,14 @@ bind sfec_harq sfec_harq_chk u_harq_chk (
     .rd_rsp_last      (harq_rd.rsp_last),
     .read_buffer_ready(u_reader.fifo_ready),
     .reads_done_valid (u_reader.reads_done_valid),
-    .reads_done_full  (&u_writer.reads_done_q),
+    .reads_done_full  (&u_writer.answered_q),
+    .batch_close_valid(u_front.batch_close_valid),
+    .batch_queue_ready(u_writer.closed_ready),
+    .batch_open       (u_front.ahead_valid_q),
+    .read_run_valid   (u_front.read_run_valid),
+    .read_run_ready   (u_front.read_run_ready),
+    .read_run_job     (u_front.read_run.job),
+    .batch_beats      (u_front.batch_beats_q),
     .aw_valid         (harq_wr.aw_valid),
     .aw_ready         (harq_wr.aw_ready),
     .aw_addr          (harq_wr.aw_addr),

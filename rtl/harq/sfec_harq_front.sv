@@ -16,21 +16,28 @@ module sfec_harq_front
     input  logic                     poison_sticky,
     input  logic       [NumJobs-1:0] job_writes_busy,
     input  logic       [NumJobs-1:0] job_read_error,
+    input  logic       [NumJobs-1:0] job_error,
+    input  logic       [NumJobs-1:0] batch_held,
 
     // BLOCK SET-UP
-    output logic      block_valid,
-    output job_tag_t  block_job,
-    output logic      block_first,
-    output logic      block_abort,
-    output logic      dep_valid,
-    output logic      alloc_valid,
-    output logic      alloc_combine,
-    output logic      write_run_valid,
-    input  logic      write_run_ready,
-    output harq_run_t write_run,
-    output logic      read_run_valid,
-    input  logic      read_run_ready,
-    output harq_run_t read_run,
+    output logic         block_valid,
+    output job_tag_t     block_job,
+    output logic         block_first,
+    output logic         block_abort,
+    output logic         dep_valid,
+    output logic         alloc_valid,
+    output logic         alloc_combine,
+    output logic         batch_start_valid,
+    output job_tag_t     batch_start_job,
+    output logic         batch_close_valid,
+    output job_tag_t     batch_close_job,
+    output batch_count_t batch_close_blocks,
+    output logic         write_run_valid,
+    input  logic         write_run_ready,
+    output harq_run_t    write_run,
+    output logic         read_run_valid,
+    input  logic         read_run_ready,
+    output harq_run_t    read_run,
 
     // PLANNED BEATS
     output logic       plan_valid,
@@ -87,10 +94,36 @@ module sfec_harq_front
   assign query_start = cmd.harq_addr[AddrWidth-1:BeatBytesLog2];
   assign query_end = cmd.harq_region_end[AddrWidth-1:BeatBytesLog2];
 
+  // READ-AHEAD STATE
+  // A job that both combines and writes back is read in batches. The block that opens a
+  // batch requests its own stored beats, and those of the job's following blocks are then
+  // requested ahead of their llr streams until the batch is full. The writes of a batch
+  // are held until its last read has been answered.
+  logic         ahead_valid_q;  // ahead_job_q is read in batches
+  logic         ahead_open_q;  // the batch still takes reads
+  job_tag_t     ahead_job_q;
+  beat_addr_t   ahead_addr_q;  // stored beats of the next block
+  beat_addr_t   ahead_end_q;
+  beat_addr_t   ahead_stride_q;
+  run_beats_t   ahead_read_beats_q;
+  run_beats_t   ahead_write_beats_q;
+  batch_count_t batch_blocks_q;
+  batch_beats_t batch_beats_q;
+  batch_count_t prefetched_q;  // blocks read ahead and not yet set up
+  logic         ahead_issue;
+  logic         ahead_stop;
+  logic         managed;
+  logic         prefetched;
+  logic         wait_ahead;
+  logic         own_read;
+  logic         own_read_q;
+  logic         prefetched_block_q;
+
   // BLOCK DECISION
   // The first block of a combining job waits for every older overlapping entry to be
-  // released, so the poison check sees the outcome of the writes it would read. A later
-  // block waits for the writes of the job's earlier blocks to be acknowledged.
+  // released, so the poison check sees the outcome of the writes it would read. A block
+  // whose stored beats were read ahead only needs a write run slot. Any other block that
+  // reads waits until no write of its own job is in flight.
   assign combine_request = cmd.harq_combine && !cmd.skip;
   assign dep_now = cmd.first ? (combine_request && (poison_sticky || poison_hit)) :
       dep_job_q[cmd.job];
@@ -98,8 +131,16 @@ module sfec_harq_front
   assign write_beats = span_beats(cmd.new_span);
   assign combine_now = combine_request && !dep_now && (read_beats != '0);
   assign write_now = cmd.harq_writeback && !cmd.skip && !dep_now && (write_beats != '0);
-  assign set_up = !(cmd.first && combine_request && older_overlap) &&
-      (!combine_now || (!job_writes_busy[cmd.job] && read_run_ready)) &&
+
+  // A block of the batched job whose reads are not yet out waits for the read-ahead while
+  // the batch is open. Once closed, the block opens the next batch, or passes when skipped.
+  assign managed = ahead_valid_q && !cmd.first && (cmd.job == ahead_job_q);
+  assign prefetched = managed && (prefetched_q != '0);
+  assign wait_ahead = managed && (prefetched_q == '0) && ahead_open_q;
+  assign own_read = combine_now && !prefetched;
+  assign set_up = !wait_ahead && !(cmd.first && combine_request && older_overlap) &&
+      (!own_read || (!job_writes_busy[cmd.job] && !batch_held[cmd.job] && read_run_ready &&
+      !ahead_open_q)) &&
       (!write_now || write_run_ready);
 
   always_ff @(posedge clk) begin
@@ -130,7 +171,9 @@ module sfec_harq_front
   always_ff @(posedge clk) begin
     if (state_q == FRONT_WAIT) begin
       dep_q <= dep_now;
-      combine_q <= combine_now;
+      combine_q <= combine_now || prefetched;
+      own_read_q <= own_read;
+      prefetched_block_q <= prefetched;
       write_q <= write_now;
       read_beats_q <= read_beats;
       write_beats_q <= write_beats;
@@ -168,8 +211,84 @@ module sfec_harq_front
           job: cmd.job,
           paired: combine_q
       };
-  assign read_run_valid = go && combine_q;
-  assign read_run = '{addr: query_start, beats: read_beats_q, job: cmd.job, paired: write_q};
+
+  // READ RUNS
+  // The block's own read and the read-ahead never meet, since a block reads for itself
+  // only while no batch is open
+  assign read_run_valid = (go && own_read_q) || ahead_issue;
+  assign read_run = ahead_issue ?
+      '{addr: ahead_addr_q, beats: ahead_read_beats_q, job: ahead_job_q, paired: 1'b1} :
+      '{addr: query_start, beats: read_beats_q, job: cmd.job, paired: write_q};
+
+  // BATCHES
+  // A batch closes after the block that leaves no room for another, so its writes can
+  // start while its last blocks are still merged. A job in error reads no further ahead.
+  logic         open_go;
+  logic         open_full;
+  beat_addr_t   stride;
+  batch_count_t blocks_after;
+  batch_beats_t beats_after;
+  beat_addr_t   addr_after;
+  logic         ahead_full;
+
+  assign stride = beat_addr_t'(span_beats(cmd.ncb));
+  assign open_go = go && own_read_q && write_q;
+  assign open_full = cmd.last || (MaxBatchBlocks == 1) ||
+      (batch_beats_t'({write_beats_q, 1'b0}) > batch_beats_t'(WriteBufferBeats));
+
+  assign ahead_stop = ahead_open_q && job_error[ahead_job_q];
+  assign ahead_issue = ahead_open_q && !ahead_stop && read_run_ready && !(go && own_read_q);
+  assign blocks_after = batch_blocks_q + 1'b1;
+  assign beats_after = batch_beats_q + batch_beats_t'(ahead_write_beats_q);
+  assign addr_after = ahead_addr_q + ahead_stride_q;
+  assign ahead_full = (addr_after >= ahead_end_q) ||
+      (blocks_after == batch_count_t'(MaxBatchBlocks)) ||
+      (beats_after + batch_beats_t'(ahead_write_beats_q) > batch_beats_t'(WriteBufferBeats));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ahead_valid_q <= 1'b0;
+      ahead_open_q  <= 1'b0;
+      prefetched_q  <= '0;
+    end else begin
+      if (open_go) begin
+        ahead_valid_q <= 1'b1;
+      end else if (go && cmd.first) begin
+        ahead_valid_q <= 1'b0;
+      end
+      if (open_go) begin
+        ahead_open_q <= !open_full;
+      end else if (ahead_stop || (ahead_issue && ahead_full)) begin
+        ahead_open_q <= 1'b0;
+      end
+      prefetched_q <= prefetched_q + batch_count_t'(ahead_issue) -
+          batch_count_t'(go && prefetched_block_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (open_go) begin
+      ahead_job_q <= cmd.job;
+      ahead_addr_q <= query_start + stride;
+      ahead_end_q <= query_end;
+      ahead_stride_q <= stride;
+      ahead_read_beats_q <= read_beats_q;
+      ahead_write_beats_q <= write_beats_q;
+      batch_blocks_q <= batch_count_t'(1);
+      batch_beats_q <= batch_beats_t'(write_beats_q);
+    end else if (ahead_issue) begin
+      ahead_addr_q   <= addr_after;
+      batch_blocks_q <= blocks_after;
+      batch_beats_q  <= beats_after;
+    end
+  end
+
+  assign batch_start_valid = open_go;
+  assign batch_start_job = cmd.job;
+  assign batch_close_valid = (open_go && open_full) || ahead_stop || (ahead_issue && ahead_full);
+  assign batch_close_job = open_go ? cmd.job : ahead_job_q;
+  assign batch_close_blocks = open_go ? batch_count_t'(1) : ahead_issue ? blocks_after :
+      batch_blocks_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -4,14 +4,20 @@ package sfec_harq_pkg;
 
   // BUFFERS AND LIMITS
   localparam int unsigned ReadBufferBeats = 128;
-  // A combining block's write-back is held until its last read is answered. A 297-beat
-  // block packs up to 167 write beats before that read can even be requested, and the
-  // buffer holds them all. If it fills while the read is in flight only the merge waits,
-  // because every requested read beat already has room in the read buffer.
-  localparam int unsigned WriteBufferBeats = 256;
+  // The write-back of a batch of combining blocks is held until the last read of the
+  // batch is answered, so the buffer holds a whole batch. 1,024 beats take the eight
+  // 113-beat blocks of a 9,600-position TB at Z = 384 as one batch, and three blocks of
+  // the 297-beat maximum.
+  localparam int unsigned WriteBufferBeats = 1024;
   localparam int unsigned MaxWriteBursts = 32;
-  localparam int unsigned WriteRunSlots = 4;
+  localparam int unsigned WriteRunSlots = 16;
   localparam int unsigned PoisonEntries = 8;
+
+  // A batch never holds more runs than the writer queues, so the next block of an open
+  // batch always finds a run slot
+  localparam int unsigned MaxBatchBlocks = WriteRunSlots;
+  localparam int unsigned BatchCountWidth = $clog2(MaxBatchBlocks + 1);
+  localparam int unsigned BatchBeatsWidth = $clog2(WriteBufferBeats + 1) + 1;
 
   // One block's stride holds at most ceil(25,344 * 6 / 512) = 297 beats
   localparam int unsigned RunBeatsWidth = 9;
@@ -23,6 +29,8 @@ package sfec_harq_pkg;
   localparam int unsigned BitOffsetWidth = $clog2(DataWidth);
 
   typedef logic [RunBeatsWidth-1:0] run_beats_t;
+  typedef logic [BatchCountWidth-1:0] batch_count_t;
+  typedef logic [BatchBeatsWidth-1:0] batch_beats_t;
   typedef logic [LaneCountWidth-1:0] lane_count_t;
 
   // Beats of one block read or written at consecutive addresses

@@ -12,6 +12,12 @@ module sfec_harq_writer
     output logic                               beat_ready,
     input  beat_t                              beat_data,
     input  logic                               reads_done_valid,
+    input  logic                               batch_start_valid,
+    input  job_tag_t                           batch_start_job,
+    input  logic                               batch_close_valid,
+    input  job_tag_t                           batch_close_job,
+    input  batch_count_t                       batch_close_blocks,
+    output logic                 [NumJobs-1:0] batch_held,
     input  logic                 [NumJobs-1:0] job_error,
            sfec_dma_wr_if.client               harq_wr,
     output logic                               burst_issue_valid,
@@ -28,6 +34,7 @@ module sfec_harq_writer
   localparam int unsigned OutstandingWidth = $clog2(MaxWriteBursts + 1);
   localparam int unsigned TakenDepth = 4;
   localparam int unsigned PairedCountWidth = $clog2(WriteRunSlots + 2);
+  localparam int unsigned ClosedDepth = NumJobs;
   localparam int unsigned QueueCountWidth = $clog2(TakenDepth + 1);
 
   typedef struct packed {
@@ -49,7 +56,9 @@ module sfec_harq_writer
   logic                                burst_last;
   job_tag_t                            burst_job_q;
   logic                                burst_paired_q;
-  logic         [PairedCountWidth-1:0] reads_done_q;  // paired blocks whose reads are all out
+  logic         [PairedCountWidth-1:0] answered_q;  // paired blocks whose reads are answered
+  logic         [         NumJobs-1:0] released_q;  // jobs whose current batch may write
+  logic         [         NumJobs-1:0] held_q;  // jobs with a closed batch awaiting its reads
   logic                                burst_open;
   logic                                burst_startable;
   logic         [BufferCountWidth-1:0] unassigned_q;  // buffered beats not yet given to a burst
@@ -115,18 +124,66 @@ module sfec_harq_writer
     end
   end
 
-  // READ ORDER
-  // A block that also combines presents no burst until the reader has requested all of its
-  // stored beats, so a job never reads while one of its writes is outstanding (later blocks
-  // wait at the front). Read and write runs come in block order, so a count pairs them.
-  assign burst_open = !burst_paired_q || (reads_done_q != '0);
+  // BATCH RELEASE
+  // A block that also combines presents no burst until its batch is closed and every read
+  // of the batch has been answered, so a job never reads while one of its writes is
+  // outstanding. Batches close in the order of their reads, which are answered in order,
+  // so a count of answered blocks releases them. A job opens its next batch only once
+  // every write of the last one is acknowledged, which is when its release is withdrawn.
+  typedef struct packed {
+    job_tag_t     job;
+    batch_count_t blocks;
+  } closed_batch_t;
+
+  logic                                      closed_valid;
+  logic                                      closed_pop;
+  closed_batch_t                             closed_head;
+  // A job has at most one closed batch waiting for its reads
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                      closed_ready;
+  logic          [$clog2(ClosedDepth+1)-1:0] closed_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  sfec_fifo #(
+      .Width($bits(closed_batch_t)),
+      .Depth(ClosedDepth)
+  ) u_batches (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (batch_close_valid),
+      .in_ready (closed_ready),
+      .in_data  ({batch_close_job, batch_close_blocks}),
+      .out_valid(closed_valid),
+      .out_ready(closed_pop),
+      .out_data (closed_head),
+      .count    (closed_count)
+  );
+
+  assign closed_pop = closed_valid &&
+      ({1'b0, answered_q} >= (PairedCountWidth + 1)'(closed_head.blocks));
+  assign burst_open = !burst_paired_q || released_q[burst_job_q];
+  assign batch_held = held_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      reads_done_q <= '0;
+      answered_q <= '0;
+      released_q <= '0;
+      held_q <= '0;
     end else begin
-      reads_done_q <= reads_done_q + PairedCountWidth'(reads_done_valid) -
-          PairedCountWidth'(take && burst_last && burst_paired_q);
+      answered_q <= answered_q + PairedCountWidth'(reads_done_valid) -
+          (closed_pop ? PairedCountWidth'(closed_head.blocks) : '0);
+      for (int unsigned job = 0; job < NumJobs; job++) begin
+        if (closed_pop && (closed_head.job == job_tag_t'(job))) begin
+          released_q[job] <= 1'b1;
+        end else if (batch_start_valid && (batch_start_job == job_tag_t'(job))) begin
+          released_q[job] <= 1'b0;
+        end
+        if (closed_pop && (closed_head.job == job_tag_t'(job))) begin
+          held_q[job] <= 1'b0;
+        end else if (batch_close_valid && (batch_close_job == job_tag_t'(job))) begin
+          held_q[job] <= 1'b1;
+        end
+      end
     end
   end
 

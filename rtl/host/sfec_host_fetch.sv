@@ -1,4 +1,4 @@
-// Weighted round-robin descriptor fetch and the descriptor queue of each ring.
+// Weighted round-robin descriptor fetch and the descriptor queues of the rings.
 module sfec_host_fetch
   import sfec_pkg::*;
   import sfec_host_pkg::*;
@@ -298,24 +298,22 @@ module sfec_host_fetch
   );
 
   // DESCRIPTOR QUEUES
-  for (genvar ring = 0; ring < NumRings; ring++) begin : g_queue
-    sfec_fifo #(
-        .Width(QueueWidth),
-        .Depth(QueueDepth)
-    ) u_queue (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in_valid (queue_in_valid[ring]),
-        .in_ready (queue_in_ready[ring]),
-        .in_data  (queue_in_data),
-        .out_valid(queue_out_valid[ring]),
-        .out_ready(queue_out_ready[ring]),
-        .out_data (queue_out_data[ring]),
-        .count    (queue_count[ring])
-    );
+  sfec_host_queue #(
+      .Width(QueueWidth),
+      .Depth(QueueDepth)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (queue_in_valid),
+      .in_ready (queue_in_ready),
+      .in_data  (queue_in_data),
+      .out_valid(queue_out_valid),
+      .out_ready(queue_out_ready),
+      .out_data (queue_out_data),
+      .count    (queue_count)
+  );
 
-    assign deliver[ring] = queue_out_valid[ring] && queue_out_ready[ring];
-  end
+  assign deliver = queue_out_valid & queue_out_ready;
 
   // DESCRIPTOR OUTPUTS
   assign desc_dec.valid = queue_out_valid[RingLdpcDecode];

@@ -429,6 +429,19 @@ module tb_harq;
     #1;
 
     job_in_flight = index;
+
+    // Stored beats of later blocks may be read ahead of their llr beats
+    if (active_combine && job.stored_span > 0) begin
+      for (int block = 0; block < job.blocks; block++) begin
+        read_block_t reads;
+        reads.job   = index;
+        reads.block = block;
+        reads.addr  = job.base + longint'(block * stride);
+        reads.beats = (job.stored_span * 6 + 511) / 512;
+        read_blocks.push_back(reads);
+      end
+    end
+
     for (int block = 0; block < job.blocks; block++) begin
       cb_cmd_t cmd;
       longint block_base = job.base + longint'(block * stride);
@@ -452,14 +465,6 @@ module tb_harq;
       cmd.new_span = NcbWidth'(job.new_span);
       cmd.harq_addr = addr_t'(block_base << 6);
       cmd.harq_region_end = addr_t'((job.base + longint'(job.blocks * stride)) << 6);
-      if (active_combine && job.stored_span > 0) begin
-        read_block_t reads;
-        reads.job   = index;
-        reads.block = block;
-        reads.addr  = block_base;
-        reads.beats = (job.stored_span * 6 + 511) / 512;
-        read_blocks.push_back(reads);
-      end
 
       for (int column = 0; column < columns; column++) begin
         for (int group = 0; group < groups; group++) begin
@@ -789,8 +794,10 @@ module tb_harq;
     if (checked < 100) fail($sformatf("only %0d write-back beats checked", checked));
   endtask
 
-  // A first transmission fills the buffers, then a retransmission of four blocks is timed
-  task automatic measure_combining(int span, longint base);
+  // A first transmission fills the buffers, then a retransmission of four blocks is timed.
+  // Blocks of one batch pay the read latency once. Four 297-beat blocks need two batches,
+  // and the turn between them costs the first batch's write-back and both latencies.
+  task automatic measure_combining(int span, longint base, int limit);
     int     first;
     job_t   job;
     longint start_cycle;
@@ -820,6 +827,9 @@ module tb_harq;
     block_cycles = (cycle - start_cycle) / job.blocks;
     $display("combining, %0d stored beats a block: %0d cycles a block for %0d llr beats",
              stride_beats(span), block_cycles, columns_of(job) * 12);
+    if (block_cycles > limit) begin
+      fail($sformatf("combining takes %0d cycles a block, limit %0d", block_cycles, limit));
+    end
     wait_idle(first + 1);
     check_jobs(first, first + 1);
     check_memory();
@@ -1007,8 +1017,8 @@ module tb_harq;
     end
 
     // Cycles a combining block takes, read latency and responses of 200 cycles
-    measure_combining(9600, 64'h500000);
-    measure_combining(66 * 384, 64'h600000);
+    measure_combining(9600, 64'h500000, 420);
+    measure_combining(66 * 384, 64'h600000, 1200);
 
     // Reset in mid-traffic, then a job whose first beat meets the first cycle after reset
     begin

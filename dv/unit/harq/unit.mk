@@ -1,13 +1,13 @@
 TESTS += test-harq
 
-HARQ_BUILD := build/harq
+HARQ_BUILD := $(BUILD)/harq
 
 test-harq:
 	mkdir -p $(HARQ_BUILD)
-	verilator --binary --timing -j 4 --assert -Wall -Wno-fatal -Wno-UNUSEDSIGNAL \
+	verilator $(SIM_COVERAGE) --binary --timing -j 4 --assert -Wall -Wno-fatal -Wno-UNUSEDSIGNAL \
 		--x-assign unique --x-initial unique -CFLAGS -O2 --Mdir $(HARQ_BUILD)/obj \
 		--top-module tb_harq rtl/lint.vlt rtl/pkg/sfec_pkg.sv rtl/intf/*.sv \
 		-f rtl/common/common.f -f rtl/common/common_sim.f -f rtl/harq/harq.f \
 		dv/unit/harq/tb_harq.sv > $(HARQ_BUILD)/build.log 2>&1 \
 		|| (cat $(HARQ_BUILD)/build.log; exit 1)
-	$(HARQ_BUILD)/obj/Vtb_harq +verilator+rand+reset+2 +verilator+seed+1
+	$(HARQ_BUILD)/obj/Vtb_harq +verilator+rand+reset+2 +verilator+seed+1 $(SIM_COVERAGE_RUN)

@@ -14,6 +14,7 @@
 #include <vector>
 
 #include "Vsfec_host_tb.h"
+#include "../../coverage/sfec_coverage.h"
 #include "sfec_regs.h"
 #include "verilated.h"
 
@@ -1540,6 +1541,7 @@ int main(int argc, char** argv) {
   test_reset_in_traffic();
 
   top->final();
+  sfec_write_coverage(context.get());
   std::printf("%llu cycles, %d errors\n", (unsigned long long)cycle, failures);
   if (failures != 0 || context->gotError()) {
     std::printf("FAIL\n");

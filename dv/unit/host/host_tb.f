@@ -1,5 +1,6 @@
 rtl/pkg/sfec_pkg.sv
 -f rtl/common/common.f
+-f rtl/common/common_sim.f
 rtl/intf/sfec_axil_if.sv
 rtl/intf/sfec_dma_rd_if.sv
 rtl/intf/sfec_dma_wr_if.sv

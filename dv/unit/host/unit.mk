@@ -1,12 +1,12 @@
 TESTS += test-host
 
-HOST_BUILD := build/host
+HOST_BUILD := $(BUILD)/host
 HOST_SOURCES := $(shell $(PYTHON) dv/scripts/flist.py dv/unit/host/host_tb.f)
 HOST_SEEDS := 1 2 3
 
 $(HOST_BUILD)/obj/Vsfec_host_tb: $(HOST_SOURCES) dv/unit/host/host_tb.cpp include/sfec_regs.h
 	mkdir -p $(HOST_BUILD)
-	verilator --cc --exe --build -j 4 --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
+	verilator $(SIM_COVERAGE) --cc --exe --build -j 4 --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
 		-CFLAGS "-O2 -I$(CURDIR)/include" --Mdir $(HOST_BUILD)/obj --top-module sfec_host_tb \
 		$(HOST_SOURCES) dv/unit/host/host_tb.cpp > $(HOST_BUILD)/build.log 2>&1 \
 		|| (cat $(HOST_BUILD)/build.log; exit 1)
