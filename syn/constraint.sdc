@@ -1,6 +1,8 @@
 set clk_period 3000
 set input_max [expr {$clk_period * 0.30}]
-set input_min 20
+# The driving flops sit on the same clock tree, so an input's earliest change follows
+# the tree's insertion delay (about 0.45 ns at 32 lanes) rather than the clock port.
+set input_min 500
 set output_max [expr {$clk_period * 0.30}]
 set output_min 20
 

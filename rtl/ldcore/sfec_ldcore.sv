@@ -144,8 +144,15 @@ module sfec_ldcore
   logic       [      Groups-1:0][$bits(cn_group_t)-1:0] cn_group_rdata;
   logic                                                 cn_re;
 
-  // Read once per layer; the RAM output holds for the rest of the layer.
-  assign cn_re = read_valid_2 && !read_tag_2.readout && read_tag_2.first && !read_tag_2.fresh;
+  // Read once per layer; the RAM output holds for the rest of the layer. The enable goes to
+  // every tile of all groups, so it leaves a flop and no gate has to drive that load.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cn_re <= 1'b0;
+    end else begin
+      cn_re <= read_valid_1 && !read_tag_1.readout && read_tag_1.first && !read_tag_1.fresh;
+    end
+  end
 
   for (genvar group = 0; group < Groups; group++) begin : g_cn_store
     localparam int unsigned First = unsigned'(group) * GroupLanes;

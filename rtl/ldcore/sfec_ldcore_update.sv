@@ -37,14 +37,19 @@ module sfec_ldcore_update
   end
 
   // NEW APP VALUES
+  // Select the slot once for all lanes. Selected per lane, it makes synthesis build a
+  // full-width multiplexer for every lane, which stalls it at 384 lanes.
+  cn_final_t [Lanes-1:0] slot_current;
   app_t [Lanes-1:0] app_next;
   logic [Lanes-1:0] old_sign_next;
+
+  assign slot_current = slot_record[slot];
 
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       cn_final_t record;
       msg_mag_t  magnitude;
-      record = slot_record[slot][lane];
+      record = slot_current[lane];
       magnitude = (index == record.index) ? record.mag2 : record.mag1;
       app_next[lane] = sat_app(widen(q_entry[lane].q) +
                                message_value(record.parity ^ negative(q_entry[lane].q), magnitude));

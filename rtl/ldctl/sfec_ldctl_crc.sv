@@ -96,15 +96,35 @@ module sfec_ldctl_crc
   assign last_column = (remaining <= KWidth'(z));
   assign limit = last_column ? ZWidth'(remaining) : z;
 
-  // The block's segment is moved to lane 0 before masking.
+  // The block's segment is moved to lane 0 before masking. Each lane picks among fixed
+  // lanes, so that no lane carries a full-width variable shift.
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       logic source;
       case (pack)
-        PACK_ONE:  source = hd[lane];
-        PACK_TWO:  source = (lane < Lanes / 2) ? hd[lane+32'(segment[0])*(Lanes/2)] : 1'b0;
-        PACK_FOUR: source = (lane < Lanes / 4) ? hd[lane+32'(segment)*(Lanes/4)] : 1'b0;
-        default:   source = hd[lane];
+        PACK_ONE: source = hd[lane];
+        PACK_TWO: begin
+          if (lane >= Lanes / 2) begin
+            source = 1'b0;
+          end else if (segment[0]) begin
+            source = hd[(lane+Lanes/2)%Lanes];
+          end else begin
+            source = hd[lane];
+          end
+        end
+        PACK_FOUR: begin
+          if (lane >= Lanes / 4) begin
+            source = 1'b0;
+          end else begin
+            source = hd[lane];
+            for (int unsigned quarter = 1; quarter < MaxSegments; quarter++) begin
+              if (segment == SegmentWidth'(quarter)) begin
+                source = hd[(lane+quarter*(Lanes/4))%Lanes];
+              end
+            end
+          end
+        end
+        default:  source = hd[lane];
       endcase
       masked[lane] = source && (ZWidth'(lane) < limit);
     end

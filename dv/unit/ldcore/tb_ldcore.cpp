@@ -10,6 +10,7 @@
 #include <vector>
 
 #include "Vsfec_ldcore_tb.h"
+#include "../../coverage/sfec_coverage.h"
 #include "sfec_model.h"
 #include "verilated.h"
 
@@ -334,6 +335,7 @@ int Harness::run() {
     context_->timeInc(1);
   }
   dut_->final();
+  sfec_write_coverage(context_.get());
 
   if (received_ < blocks_.size()) {
     std::printf("ERROR timeout after %lu cycles, %lu since the last returned block: %u of %zu blocks returned\n",

@@ -1,5 +1,5 @@
 LDCORE_DIR := dv/unit/ldcore
-LDCORE_BUILD := build/ldcore
+LDCORE_BUILD := $(BUILD)/ldcore
 LDCORE_TABLES = rtl/pkg/sfec_tables_pkg.sv
 LDCORE_RTL = rtl/pkg/sfec_pkg.sv $(LDCORE_TABLES) \
   $(shell $(PYTHON) dv/scripts/flist.py rtl/common/common.f) \
@@ -20,7 +20,7 @@ BUILDS += $(LDCORE_BUILD)/lanes128/Vsfec_ldcore_tb $(LDCORE_BUILD)/lanes384/Vsfe
 
 $(LDCORE_BUILD)/lanes%/Vsfec_ldcore_tb: $(LDCORE_RTL) $(LDCORE_DIR)/tb_ldcore.cpp $(SFEC_MODEL_LIB)
 	@mkdir -p $(dir $@)
-	$(VERILATOR) $(LDCORE_VFLAGS) -GLanes=$* -Mdir $(dir $@) -o Vsfec_ldcore_tb $(LDCORE_VLT) \
+	$(VERILATOR) $(LDCORE_VFLAGS) $(SIM_COVERAGE) -GLanes=$* -Mdir $(dir $@) -o Vsfec_ldcore_tb $(LDCORE_VLT) \
 	  $(LDCORE_RTL) $(LDCORE_DIR)/tb_ldcore.cpp > $(dir $@)/build.log 2>&1 || \
 	  { tail -30 $(dir $@)/build.log; exit 1; }
 
@@ -28,12 +28,15 @@ $(LDCORE_BUILD)/%.cases: $(LDCORE_DIR)/%.spec $(LDCORE_DIR)/gen_cases.py
 	@mkdir -p $(dir $@)
 	$(PYTHON) $(LDCORE_DIR)/gen_cases.py $< $@
 
-test-ldcore: $(LDCORE_BUILD)/lanes128/Vsfec_ldcore_tb $(LDCORE_BUILD)/lanes384/Vsfec_ldcore_tb \
+# The 384-lane model is built after the 128-lane runs, so that a planted fault they catch
+# costs one build. CI builds both beforehand.
+test-ldcore: $(LDCORE_BUILD)/lanes128/Vsfec_ldcore_tb \
     $(LDCORE_BUILD)/narrow.cases $(LDCORE_BUILD)/wide.cases $(LDCORE_BUILD)/throughput.cases
 	$(LDCORE_BUILD)/lanes128/Vsfec_ldcore_tb $(LDCORE_RUN) --cases=$(LDCORE_BUILD)/narrow.cases \
 	  --gap=0.2 --stall=0.3 --seed=3
 	$(LDCORE_BUILD)/lanes128/Vsfec_ldcore_tb $(LDCORE_RUN) --cases=$(LDCORE_BUILD)/narrow.cases \
 	  --gap=0.3 --stall=0.5 --seed=4 --reset-at=7001
+	$(MAKE) --no-print-directory $(LDCORE_BUILD)/lanes384/Vsfec_ldcore_tb
 	$(LDCORE_BUILD)/lanes384/Vsfec_ldcore_tb $(LDCORE_RUN) --cases=$(LDCORE_BUILD)/wide.cases \
 	  --gap=0.1 --stall=0.2 --seed=5
 	$(LDCORE_BUILD)/lanes384/Vsfec_ldcore_tb $(LDCORE_RUN) --cases=$(LDCORE_BUILD)/throughput.cases \
