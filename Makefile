@@ -17,6 +17,8 @@ all: lint test elab
 include dv/unit/model/unit.mk
 include $(sort $(filter-out dv/unit/model/unit.mk,$(wildcard dv/unit/*/unit.mk)))
 -include dv/tb/top.mk
+include dv/formal/formal.mk
+include dv/coverage/coverage.mk
 
 # LINT
 lint:
@@ -26,7 +28,8 @@ lint:
 # ELABORATION
 elab:
 	mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys 2>&1 | tail -20
+	sed 's|build/elab/|$(BUILD)/elab/|' syn/elab.ys > $(BUILD)/elab/elab.ys
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s $(BUILD)/elab/elab.ys 2>&1 | tail -20
 	! grep -E "^(Warning|ERROR)" $(BUILD)/elab/yosys.log | grep -v "Replacing memory"
 
 $(BUILD)/elab/files.f: FORCE
@@ -39,20 +42,22 @@ elab: $(BUILD)/elab/files.f
 prebuild: $(BUILDS)
 
 test: prebuild
-	$(PYTHON) dv/scripts/run_tests.py $(TESTS)
+	$(PYTHON) dv/scripts/run_tests.py --logs $(BUILD)/logs $(TESTS)
 
 .PHONY: FORCE
 FORCE:
 
 # CONTINUOUS INTEGRATION
 # Lint, elaboration, the tests and the planted faults of units whose tests pass, all under one
-# runner so that they share the cores.
-CI_MUTANTS := $(addprefix mutants-,$(MUTANT_UNITS))
+# runner so that they share the cores. nproc counts only the cores this process may use.
+# The long single-threaded elaboration and the planted faults go first.
+CI_JOBS := $(shell nproc)
 
 .PHONY: ci
 ci:
-	$(MAKE) --no-print-directory -j 4 prebuild
-	$(PYTHON) dv/scripts/run_tests.py lint elab $(TESTS) $(CI_MUTANTS)
+	$(MAKE) --no-print-directory -j $(CI_JOBS) prebuild
+	$(PYTHON) dv/scripts/run_tests.py --jobs $(CI_JOBS) --timeout 2400 --logs $(BUILD)/logs \
+	  elab $(MUTANT_TARGETS) lint $(TESTS)
 
 # SYNTHESIS AND LAYOUT (outside CI)
 # SFEC_TOP may name a unit, which is then synthesized alone with its interface ports

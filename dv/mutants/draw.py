@@ -147,6 +147,8 @@ parser.add_argument("test")
 parser.add_argument("--control", type=int, help="rows in control logic (default: half, rounded up)")
 parser.add_argument("--seed", default="soltau-fec")
 parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+parser.add_argument("--files", default="*.sv", help="file names to draw from (default: all)")
+parser.add_argument("--work", default="build/mutants", help="folder for the candidate lists")
 parser.add_argument("--list", action="store_true", help="print the candidates and stop")
 args = parser.parse_args()
 
@@ -158,7 +160,7 @@ rows = table.read_text().splitlines() if table.is_file() else [
 drawn = {(row.split("\t")[2], row.split("\t")[5]) for row in rows[2:]}
 
 generated = {"sfec_order_pkg.sv", "sfec_tables_pkg.sv"}
-files = sorted(f for f in pathlib.Path("rtl", args.unit).glob("*.sv")
+files = sorted(f for f in pathlib.Path("rtl", args.unit).glob(args.files)
                if "chk" not in f.name and f.name not in generated and not f.name.endswith("_if.sv"))
 pool = {"control": [], "data": []}
 for path in files:
@@ -171,7 +173,7 @@ if args.list:
         print("\n".join(f"{kind}\t{line}" for line in lines))
     raise SystemExit(0)
 
-build = pathlib.Path("build/mutants")
+build = pathlib.Path(args.work)
 build.mkdir(parents=True, exist_ok=True)
 control = (args.count + 1) // 2 if args.control is None else args.control
 picked = []

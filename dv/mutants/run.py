@@ -14,13 +14,19 @@ parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
 parser.add_argument("--results", help="results file (default: build/mutants/results-<units>.tsv)")
 parser.add_argument("--units", nargs="*", help="only these units")
 parser.add_argument("--ids", nargs="*", help="only these rows")
-parser.add_argument("--jobs", type=int, default=3)
-parser.add_argument("--timeout", type=int, help="seconds per run (default: four times the clean run)")
+parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+parser.add_argument("--timeout", type=int,
+                    help="seconds per run (default: four times the clean run, or 1800 without it)")
+parser.add_argument("--work", default="build/mutants", help="folder for the copies")
+parser.add_argument("--model", help="built model folder to share instead of building one")
+parser.add_argument("--no-clean", action="store_true",
+                    help="skip the clean runs, whose tests the caller runs itself")
+parser.add_argument("--relocate", action="store_true", help="write moved line numbers to the table")
 parser.add_argument("--keep", action="store_true", help="keep the copies")
 args = parser.parse_args()
 
 root = pathlib.Path.cwd()
-work = root / "build" / "mutants"
+work = root / args.work
 name = "-".join(args.units or ["all"])
 rows = [line.split("\t") for line in pathlib.Path(args.table).read_text().splitlines()[2:] if line]
 rows = [row for row in rows if (not args.units or row[1] in args.units)
@@ -66,10 +72,20 @@ def build_failed(copy, test):
 
 
 # CLEAN COPY
-# The model library is built once and shared by every copy through a link.
-base = work / f"base-{name}"
-copy_tree(base)
-if run_make(base, "model-lib", 600) != 0:
+# The model library is built once and shared by every copy through a link. Without a clean
+# run the unmodified tree is the reference for eqy, and its tests are the caller's to run.
+tests = sorted({row[7] for row in rows})
+if args.no_clean:
+    base = root
+    limits = {test: args.timeout or 1800 for test in tests}
+else:
+    base = work / f"base-{name}"
+    copy_tree(base)
+model = pathlib.Path(args.model).resolve() if args.model else base / "build" / "model"
+if args.model and not args.no_clean:
+    (base / "build").mkdir()
+    (base / "build" / "model").symlink_to(model)
+elif not args.model and run_make(base, "model-lib", 600) != 0:
     raise SystemExit("mutants: the reference model library does not build")
 
 
@@ -78,12 +94,20 @@ def clean_run(test):
     return run_make(base, test, 1800), time.time() - start
 
 
-limits = {}
-tests = sorted({row[7] for row in rows})
-with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-    for test, (code, seconds) in zip(tests, pool.map(clean_run, tests)):
-        print(f"clean {test}: {'passes' if code == 0 else 'FAILS'} in {seconds:.0f} s", flush=True)
-        limits[test] = (args.timeout or max(300, 4 * int(seconds))) if code == 0 else None
+if not args.no_clean:
+    limits = {}
+    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
+        for test, (code, seconds) in zip(tests, pool.map(clean_run, tests)):
+            print(f"clean {test}: {'passes' if code == 0 else 'FAILS'} in {seconds:.0f} s",
+                  flush=True)
+            limits[test] = (args.timeout or max(300, 4 * int(seconds))) if code == 0 else None
+
+
+def prove(copy):
+    """Run the row's eqy proof against the unmodified tree."""
+    (copy / "gold").symlink_to(base)
+    return run(copy, ["eqy", "-j", "2", "-f", f"dv/mutants/eqy/{copy.name}.eqy", "-d",
+                      "build/eqy"], 1800, "eqy.log") == 0
 
 
 # MUTANTS
@@ -94,7 +118,7 @@ def run_mutant(row):
     copy = work / ident
     copy_tree(copy)
     (copy / "build").mkdir()
-    (copy / "build" / "model").symlink_to(base / "build" / "model")
+    (copy / "build" / "model").symlink_to(model)
     target = copy / path
     lines = target.read_text().splitlines(keepends=True)
     code = [line.split("//")[0].strip() for line in lines]
@@ -109,16 +133,17 @@ def run_mutant(row):
     lines[found[0][1]] = line[:len(line) - len(line.lstrip())] + new + "\n"
     target.write_text("".join(lines))
     start = time.time()
-    result = run_make(copy, test, limits[test])
+
+    # A fault that eqy proves equivalent cannot be caught, so its test is not run
+    proved = waivers.get(ident, ("",))[0] == "eqy" and prove(copy)
+    result = 0 if proved else run_make(copy, test, limits[test])
     seconds = time.time() - start
-    if result is None:
+    if proved:
+        verdict, note = "equivalent", "eqy proves it"
+    elif result is None:
         verdict, note = "no-verdict", f"time-out after {limits[test]} s"
     elif result == 0 and waivers.get(ident, ("",))[0] == "eqy":
-        (copy / "gold").symlink_to(base)
-        proof = run(copy, ["eqy", "-j", "2", "-f", f"dv/mutants/eqy/{ident}.eqy", "-d", "build/eqy"],
-                    1800, "eqy.log")
-        verdict = "equivalent" if proof == 0 else "survived"
-        note = "eqy proves it" if proof == 0 else "eqy does not prove it"
+        verdict, note = "survived", "eqy does not prove it"
     elif result == 0:
         verdict, note = "survived", waivers.get(ident, ("", ""))[1]
     elif build_failed(copy, test):
@@ -143,7 +168,9 @@ with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
             moved[row[0]] = number
 
 # The table follows lines that moved
-if moved:
+for ident, number in moved.items():
+    print(f"{ident} found at line {number}", flush=True)
+if moved and args.relocate:
     table = pathlib.Path(args.table).read_text().splitlines()
     for index, line in enumerate(table[2:], 2):
         fields = line.split("\t")

@@ -2,7 +2,10 @@ import argparse
 import concurrent.futures
 import os
 import pathlib
+import shlex
+import signal
 import subprocess
+import threading
 import time
 
 
@@ -17,40 +20,55 @@ def known_failures(path):
     return known
 
 
-def run(target, log_dir, timeout):
+def stop(group):
+    try:
+        os.killpg(group, signal.SIGKILL)
+    except ProcessLookupError:
+        pass
+
+
+def run(target, log_dir, timeout, make_args):
+    """Run one target and return its verdict, wall time and processor time."""
     log = log_dir / f"{target}.log"
     start = time.monotonic()
     with log.open("w") as out:
-        try:
-            result = subprocess.run(["make", "--no-print-directory", target], stdout=out,
-                                    stderr=subprocess.STDOUT, timeout=timeout)
-            passed = result.returncode == 0
-        except subprocess.TimeoutExpired:
+        process = subprocess.Popen(["make", "--no-print-directory", *make_args, target], stdout=out,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        timer = threading.Timer(timeout, stop, (process.pid,))
+        timer.start()
+        _pid, status, usage = os.wait4(process.pid, 0)
+        timer.cancel()
+        process.returncode = os.waitstatus_to_exitcode(status)
+        passed = process.returncode == 0
+        if time.monotonic() - start >= timeout:
             out.write(f"\ntime-out after {timeout} s\n")
             passed = False
-    return target, passed, time.monotonic() - start, log
+    return target, passed, time.monotonic() - start, usage.ru_utime + usage.ru_stime, log
 
 
 parser = argparse.ArgumentParser(description="Run make test targets and count the results")
 parser.add_argument("targets", nargs="+")
 parser.add_argument("--known", default="dv/known_failures.txt")
 parser.add_argument("--timeout", type=int, default=1200)
-parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+parser.add_argument("--logs", default="build/logs")
+parser.add_argument("--make-args", default="", help="variables passed to every make run")
 args = parser.parse_args()
 
-log_dir = pathlib.Path("build/logs")
+log_dir = pathlib.Path(args.logs)
 log_dir.mkdir(parents=True, exist_ok=True)
 known = known_failures(pathlib.Path(args.known))
 passed = failed = expected = 0
 
 with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-    jobs = [pool.submit(run, t, log_dir, args.timeout) for t in args.targets]
+    jobs = [pool.submit(run, t, log_dir, args.timeout, shlex.split(args.make_args))
+            for t in args.targets]
     for job in concurrent.futures.as_completed(jobs):
-        target, ok, seconds, log = job.result()
+        target, ok, seconds, processor, log = job.result()
         if ok:
             passed += 1
             note = " (listed as a known failure, now passing)" if target in known else ""
-            print(f"PASS {target} {seconds:.0f} s{note}", flush=True)
+            print(f"PASS {target} {seconds:.0f} s, {processor:.0f} s processor{note}", flush=True)
         elif target in known:
             expected += 1
             print(f"KNOWN FAIL {target}: {known[target]} (log {log})", flush=True)

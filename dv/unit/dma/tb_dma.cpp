@@ -13,6 +13,7 @@
 #include <vector>
 
 #include "Vsfec_dma_tb.h"
+#include "../../coverage/sfec_coverage.h"
 #include "verilated.h"
 
 namespace {
@@ -914,6 +915,7 @@ int main(int argc, char** argv) {
     try {
         Bench bench(static_cast<uint64_t>(seed) * 7919 + 17, context.get(), overlap_probe);
         bench.run(seed);
+        sfec_write_coverage(context.get());
     } catch (const Failure& failure) {
         std::printf("FAIL seed %d: %s\n", seed, failure.text.c_str());
         return 1;

@@ -1,6 +1,6 @@
 TESTS += test-dma
 
-DMA_BUILD := build/dma
+DMA_BUILD := $(BUILD)/dma
 DMA_SEEDS := 1 2 3 4 5
 DMA_RUN := $(DMA_BUILD)/obj/Vsfec_dma_tb +verilator+rand+reset+2
 DMA_VERILATOR_FLAGS := --cc --exe --build -j 4 --assert -Wall -Wno-fatal \
@@ -11,7 +11,7 @@ DMA_VERILATOR_FLAGS := --cc --exe --build -j 4 --assert -Wall -Wno-fatal \
 # bound checker stops it.
 test-dma:
 	mkdir -p $(DMA_BUILD)
-	verilator $(DMA_VERILATOR_FLAGS) --Mdir $(DMA_BUILD)/obj --top-module sfec_dma_tb \
+	verilator $(DMA_VERILATOR_FLAGS) $(SIM_COVERAGE) --Mdir $(DMA_BUILD)/obj --top-module sfec_dma_tb \
 		rtl/pkg/sfec_pkg.sv -f rtl/common/common.f -f rtl/common/common_sim.f \
 		rtl/intf/sfec_axi_if.sv rtl/intf/sfec_dma_rd_if.sv rtl/intf/sfec_dma_wr_if.sv \
 		-f rtl/dma/dma.f dv/unit/dma/sfec_dma_tb.sv dv/unit/dma/tb_dma.cpp \

@@ -13,6 +13,7 @@
 #include <vector>
 
 #include "Vtb_ldrr.h"
+#include "../../coverage/sfec_coverage.h"
 #include "sfec_model.h"
 #include "verilated.h"
 
@@ -639,6 +640,7 @@ int main(int argc, char** argv) {
 
   std::printf("%zu blocks in %zu jobs, %zu cycles\n", blocks.size(), jobs.size(), static_cast<size_t>(bench.cycle));
   top->final();
+  sfec_write_coverage(context.get());
   if (failures) {
     std::printf("ldrr seed %llu: FAILED with %d errors\n", static_cast<unsigned long long>(seed), failures);
     return 1;

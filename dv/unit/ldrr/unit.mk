@@ -1,9 +1,9 @@
 TESTS += test-ldrr
 
-LDRR_BUILD := build/ldrr
+LDRR_BUILD := $(BUILD)/ldrr
 LDRR_BIN := $(LDRR_BUILD)/obj/Vtb_ldrr
 LDRR_SEEDS := 1 2 3 4
-LDRR_MODEL_LIB := $(abspath build/model/libsfec_model.a)
+LDRR_MODEL_LIB := $(SFEC_MODEL_LIB)
 LDRR_VERILATOR_FLAGS := --cc --exe --build -j 4 --assert -Wall -Wno-fatal \
 	--x-assign unique --x-initial unique -CFLAGS -O2 -CFLAGS -std=c++17 \
 	-CFLAGS -I$(abspath dv/model) -LDFLAGS $(LDRR_MODEL_LIB)
@@ -19,7 +19,7 @@ BUILDS += $(LDRR_BIN)
 
 $(LDRR_BIN): $(LDRR_DEPENDS)
 	mkdir -p $(LDRR_BUILD)
-	verilator $(LDRR_VERILATOR_FLAGS) --Mdir $(LDRR_BUILD)/obj --top-module tb_ldrr \
+	verilator $(LDRR_VERILATOR_FLAGS) $(SIM_COVERAGE) --Mdir $(LDRR_BUILD)/obj --top-module tb_ldrr \
 		$(LDRR_SOURCES) > $(LDRR_BUILD)/build.log 2>&1 || (cat $(LDRR_BUILD)/build.log; exit 1)
 
 test-ldrr: $(LDRR_BIN)

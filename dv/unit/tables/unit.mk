@@ -1,6 +1,6 @@
 TESTS += test-tables
 
-TABLES_BUILD := build/tables
+TABLES_BUILD := $(BUILD)/tables
 
 test-tables:
 	mkdir -p $(TABLES_BUILD)

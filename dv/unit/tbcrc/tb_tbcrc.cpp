@@ -11,6 +11,7 @@
 #include <vector>
 
 #include "Vtb_tbcrc.h"
+#include "../../coverage/sfec_coverage.h"
 #include "verilated.h"
 
 namespace {
@@ -117,6 +118,7 @@ class Bench {
       }
     }
     top_->final();
+    sfec_write_coverage(context_.get());
     if (failures_ == 0) {
       std::printf("PASS: %zu jobs, %zu blocks, %zu payload bytes, %lu cycles\n", jobs_.size(),
                   blocks_done_, bytes_checked_, static_cast<unsigned long>(cycle_));

@@ -1,6 +1,6 @@
 TESTS += test-tbcrc
 
-TBCRC_BUILD := build/tbcrc
+TBCRC_BUILD := $(BUILD)/tbcrc
 TBCRC_VERILATOR_FLAGS := --cc --exe --build -j 4 --assert -Wall -Wno-fatal \
 	--x-assign unique --x-initial unique -CFLAGS -O2 -CFLAGS -std=c++17
 TBCRC_SOURCES := rtl/pkg/sfec_pkg.sv rtl/pkg/sfec_tables_pkg.sv -f rtl/common/common.f \
@@ -10,7 +10,7 @@ TBCRC_SOURCES := rtl/pkg/sfec_pkg.sv rtl/pkg/sfec_tables_pkg.sv -f rtl/common/co
 	dv/unit/tbcrc/tb_tbcrc.cpp
 
 # Arguments: case seed, harness seed, harness options
-tbcrc_run = $(PYTHON) dv/unit/tbcrc/gen_cases.py --seed $(1) --jobs 80 \
+tbcrc_run = SFEC_MODEL_SO=$(SFEC_MODEL_SO) $(PYTHON) dv/unit/tbcrc/gen_cases.py --seed $(1) --jobs 80 \
 		--out $(TBCRC_BUILD)/cases$(1).txt && \
 	$(TBCRC_BUILD)/obj/Vtb_tbcrc +verilator+rand+reset+2 +verilator+seed+$(2) \
 		+cases=$(TBCRC_BUILD)/cases$(1).txt +seed=$(2) $(3)
@@ -19,7 +19,7 @@ tbcrc_run = $(PYTHON) dv/unit/tbcrc/gen_cases.py --seed $(1) --jobs 80 \
 
 test-tbcrc: $(SFEC_MODEL_SO)
 	mkdir -p $(TBCRC_BUILD)
-	verilator $(TBCRC_VERILATOR_FLAGS) --Mdir $(TBCRC_BUILD)/obj --top-module tb_tbcrc \
+	verilator $(TBCRC_VERILATOR_FLAGS) $(SIM_COVERAGE) --Mdir $(TBCRC_BUILD)/obj --top-module tb_tbcrc \
 		$(TBCRC_SOURCES) > $(TBCRC_BUILD)/build.log 2>&1 || (cat $(TBCRC_BUILD)/build.log; exit 1)
 	$(call tbcrc_run,1,1,)
 	$(call tbcrc_run,2,2,+fast)
