@@ -35,6 +35,12 @@ Units
        scoreboard, early termination, hard-decision read-out
    * - ``sfec_ldcore``
      - layered min-sum datapath with ping-pong LLR banks, two instances
+   * - ``sfec_pfront``
+     - UCI segmentation, polar code construction, rate recovery, payload write
+   * - ``sfec_pscl``
+     - eight-path successive-cancellation list decoder of polar codewords
+   * - ``sfec_penc``
+     - DCI and PBCH polar encoder with CRC24C, CRC interleaver and rate matching
 
 Units are joined by SystemVerilog interfaces with modports (``rtl/intf``, and
 ``sfec_eng_if`` in ``rtl/ldctl``). The package ``sfec_pkg`` holds the widths, the
@@ -42,10 +48,6 @@ descriptor and completion structs, the code-block command ``cb_cmd_t`` and the s
 codes. ``sfec_tables_pkg`` holds the constant tables of TS 38.212 (lifting sizes and
 sets, RV start points, the sparse base graphs with the shifts of all eight sets, and
 the polar tables). It is generated from py3gpp's data by ``rtl/pkg/gen_tables.py``.
-
-Rings 1 to 3 have no pipeline in this build. ``sfec_ring_unsupported`` completes
-their descriptors in order with the UNSUPPORTED status, and the encode and polar DMA
-clients are tied idle.
 
 Flow of a decode job
 --------------------
@@ -93,9 +95,14 @@ The unit has three parts: ``sfec_host_regs``, ``sfec_host_fetch`` and
 - Arbitration. A weighted round-robin turn lasts until the ring has fetched its
   weight in descriptors or is no longer ready. One request register faces the DMA.
 - Return path. A 16-entry FIFO records the ring of every burst, so returning beats
-  are steered in request order. Each ring has an 8-entry flop queue holding words 0
-  to 11 and a fetch-error flag, and a burst is issued only against free credits of
-  that queue, so the host never stalls the R channel.
+  are steered in request order. A burst is issued only against free credits of its
+  ring's descriptor queue, so the host never stalls the R channel.
+- Descriptor queues (``sfec_host_queue``). Each ring has 8 entries of words 0 to 11
+  and a fetch-error flag. The four queues share one 32-entry RAM, and each ring
+  keeps only its head in a one-entry output register, refilled from the RAM in two
+  cycles. Eight entries cover one fetch round trip (about 260 cycles at 200-cycle
+  read latency) for the fastest consumer, the planner with one single-block TB every
+  72 cycles, and let a ring fetch a whole burst of up to eight descriptors at once.
 - Completion writer. Rings with a record waiting are served round-robin, one record
   at a time, as a one-beat write. The tag carries the ring and the low four index
   bits. Each ring keeps an acknowledge bitmap over a window of 16 records, and
@@ -227,11 +234,12 @@ sfec_harq
 - Front (``sfec_harq_front``). At a block's first beat the front stalls until the
   block can be set up. The first block of a combining job waits until no older
   interlock entry overlaps its region, and its poison check then sees the outcome of
-  those writes. A later combining block waits until no write of its own job is in
-  flight. The front decides HARQ_DEP, combining and write-back for the block and
-  queues a read run and a write run at the block's stride. For every beat it then
-  plans the lanes that add a stored value, the lanes that go to write-back and the
-  filler lanes, tracking the position column by column without a multiply.
+  those writes. Blocks that combine and write back are read in batches (below).
+  The front decides HARQ_DEP, combining and write-back for the block and queues a
+  read run, unless the block was read ahead, and a write run at the block's stride.
+  For every beat it then plans the lanes that add a stored value, the lanes that go
+  to write-back and the filler lanes, tracking the position column by column without
+  a multiply.
 - Merge (``sfec_harq_merge``). A window of two stored beats yields 32 values of 6
   bits at a running bit offset. They are added with saturation, fillers are forced
   to +31 and the beat leaves through a skid register. Write-back values are packed
@@ -240,14 +248,13 @@ sfec_harq
   unused stored beats.
 - Reader (``sfec_harq_reader``). Bursts are requested against 128 beats of credit
   in a RAM FIFO, so read data never waits.
-- Writer (``sfec_harq_writer``). Beats wait in a 256-beat RAM FIFO. An AW is offered
-  only when all its beats are buffered and fewer than 32 bursts await B. For a block
-  that combines, no write burst is offered until the data of the block's last read
-  has returned, so the process is never read while a write to it is outstanding. A
-  297-beat block packs up to 167 write beats before its last read can go out, which
-  sets the buffer size. Bursts of a
-  failed job are dropped unless already presented on AW, and a 4-entry queue of
-  taken bursts replays or discards their beats in order.
+- Writer (``sfec_harq_writer``). Beats wait in a 1,024-beat RAM FIFO and write runs
+  in a 16-entry queue. An AW is offered only when all its beats are buffered and
+  fewer than 32 bursts await B. For a block that combines, no write burst is offered
+  until its batch is closed and the data of the batch's last read has returned, so
+  the process is never read while a write to it is outstanding. Bursts of a failed
+  job are dropped unless already presented on AW, and a 4-entry queue of taken
+  bursts replays or discards their beats in order.
 - Track (``sfec_harq_track``). One interlock entry per job tag holds the job's whole
   HARQ region. It is made when the first block of a write-back job is set up, unless
   the job is skipped or HARQ_DEP, and released once the job's last block has left
@@ -257,6 +264,47 @@ sfec_harq
   release of a write-back job that did not combine clears the poison entries inside
   its region (interface specification, section HARQ span and write-back). Job events
   leave one a cycle, errors and HARQ_DEP ahead of HARQ_DONE.
+
+Batches
+~~~~~~~
+
+The interlock forbids a job to read while any of its own writes awaits B, so within
+one job reads and writes take turns. If every block took its own turn, each block
+would pay a read latency, its write-back and a write response, about 670 cycles a
+block at 200-cycle latency, while the two engines need a block every 412 cycles in
+the throughput conditions. We therefore read the blocks of a job that combines and
+writes back in batches.
+
+- The block that opens a batch requests its own stored beats. The front then reads
+  ahead: it requests the stored beats of the job's following blocks at the next
+  strides, before their llr beats arrive, as fast as the reader takes runs. The
+  reader's 128-beat credit keeps this about one block ahead of the merge, which
+  covers the read latency.
+- The batch closes when the next block would not fit: the job's last block has been
+  read, the batch holds 16 blocks, or the write buffer could not take the write-back
+  of one more block. A job in error reads no further ahead, so its batch closes too.
+- The write-back of every block of the batch is held until the batch is closed and
+  the last read of the batch has returned. The writer keeps the closed batches in
+  order with their block counts and releases one once that many blocks have had
+  their reads answered.
+- A block whose stored beats were read ahead needs only a write run slot at its
+  first beat. Any other block that reads (the one that opens the next batch of the
+  job, say) waits until every write of its job is acknowledged.
+
+A batch never holds more write beats than the buffer, so the merge of a batch is
+never blocked by its own held writes, and the beats of older batches drain on their
+own. Different jobs use different processes, so the next job's reads go ahead while
+the previous job's write-back drains.
+
+The buffer holds 1,024 beats. A turn inside a job costs the drain of the batch's
+write-back, a write response and a read latency. For four 297-beat blocks at
+200-cycle latencies ``make test-harq`` measures 1,148 cycles a block, against about
+870 if no turn fell inside them. A turn is hidden only where it falls between jobs,
+since the next job's reads overlap it, so the buffer is sized to hold a whole TB of
+the throughput conditions. There a block writes 113 beats, and the eight blocks of a
+TB form one batch. A TB with more blocks than a batch (ten or more such blocks, or four at the
+largest stride of 297 beats) pays the turn inside the TB. The retransmission run
+(``make test-top-throughput-retx``) reaches 6.64 Gb/s with both engines 97.5% busy.
 
 sfec_ldctl
 ----------
@@ -338,6 +386,434 @@ The write path is counted from the cycle w of the write decision:
   layer's last update. Hard decisions are the signs of the unrotated bank data during
   the read-out.
 
+Polar front end
+---------------
+
+``sfec_pfront`` takes the ring 2 descriptors, builds the code of each UCI segment,
+recovers the codeword from the channel LLRs and streams it to ``sfec_pscl`` as N/32
+beats of 32 positions with their kinds. It then joins the decoded segments, writes the
+payload and completes the jobs in ring order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``sfec_pfront``
+     - descriptor checks, segmentation, job and segment queues, sequence of a job
+   * - ``sfec_polar_build``
+     - mother code, rate-matching mode, kind of every position (shared with
+       ``sfec_penc``)
+   * - ``sfec_pfront_fetch``
+     - LLR bursts of one segment into the beat store, clamped to ±31
+   * - ``sfec_pfront_recover``
+     - triangular and sub-block deinterleaving into the codeword banks, codeword stream
+   * - ``sfec_pfront_out``
+     - payload gather from the decoded bits, result write, completion records
+   * - ``sfec_polar_writer``
+     - bursts of a short byte run from buffered beats, B-response count (shared)
+
+Flow of a job
+~~~~~~~~~~~~~
+
+#. The descriptor is checked and split as the interface specification states. A job
+   record (cookie, index, A, A'/C, K_r, output address, error flags) enters a
+   4-entry queue toward the writer side at once, so an INVALID_PARAM or FETCH_ERROR job
+   keeps its ring position without touching memory.
+#. Both segments have the same K_r and E_r, so the code is built once per job. The
+   build, the triangular set-up and the fetch of segment 0 start together.
+#. Rate recovery walks the rate-matching index k of the segment in increasing order,
+   which gives the saturating sums of repetitions in the order the specification
+   requires, and fills the codeword banks.
+#. The codeword is streamed with a segment record (read-error flag, n) pushed to a
+   4-entry queue. Segment 1 is fetched while segment 0 streams.
+#. The writer side takes the decoded bits of each segment, drops the CRC bits and the
+   zero in front of an odd payload, and packs the payload at its byte offset into at
+   most five beats. It writes them once the last segment is in, waits for every B
+   response and sends the completion.
+
+Code construction
+~~~~~~~~~~~~~~~~~
+
+``sfec_polar_build`` works out n1 and n2 of TS 38.212 section 5.3.1 from K and E with
+shifts and compares, and the mode from E ≥ N and 16K ≤ 7E. It then walks the
+reliability sequence from its most reliable entry below N downwards, eight entries a
+cycle from a ROM row (sixteen in ``sfec_penc``). Each entry is kept when it lies below
+N and is not pre-frozen. The pre-frozen test inverts the sub-block interleaver for the
+entry and compares the position with N − E or E, and with the low frozen range
+ceil(3N/4 − E/2) or ceil(9N/16 − E/4) when puncturing. A running count ranks the kept
+entries. Rank below K gives an information bit, and with PC bits the next three ranks
+give PC bits, except that rank K stays an information bit when n_PC^wm = 1. The
+lightest row among ranks below K is tracked on the way (strictly lighter replaces, so
+the more reliable entry wins a tie) and becomes the third PC bit in one last cycle.
+The walk stops as soon as K + n_PC entries are ranked. The kind map is 1,024 x 2 flops.
+
+Rate recovery
+~~~~~~~~~~~~~
+
+The beat store holds a whole segment, so each burst is requested with room for all of
+it. Beats land at their offset from the segment's first beat, and LLR t is read at
+byte t + first byte. The triangular interleaver needs T, the number r of full rows and
+the length q of the partial row. They are found by counting, one step a cycle, and a
+second pass writes the channel index of the top of every column into a 256-entry
+table, column j holding min(T − j, r) + (j < q) bits. Set-up takes about 3T cycles (T
+= 256 at E = 32,767) and runs during the fetch.
+
+The walk then takes one k a cycle along the rows of the triangle. Its channel index
+is the column start plus the row. A five-stage pipeline reads the column table and
+the store, maps k to its circular-buffer position (k mod N, k + N − E or k) and that
+position to its codeword bit through the sub-block pattern, and adds the LLR into the
+codeword banks with saturation. The banks are 32 RAMs of 32 x 6 bits, bank b row r
+holding codeword bit 32r + b, so a stream beat is one row of all banks. Before the
+walk the banks are filled with +31 when shortening and 0 otherwise in N/32 cycles,
+and an index below N replaces the fill instead of adding to it. A position is hit
+again only N ≥ 32 indices later, well after its write, so the add needs no
+forwarding.
+
+The front end holds one codeword. ``sfec_pscl`` has two input buffers, so the set-up
+and rate recovery of the next codeword run while the current one decodes. For
+N = 1,024 and E = 1,000 the set-up takes about 130 cycles (the triangle, T = 45),
+the walk E cycles plus the fill and the pipeline, and the stream 32 beats.
+
+Errors and abort
+~~~~~~~~~~~~~~~~
+
+An LLR read error arrives as zero data, so the segment is still recovered, streamed
+and decoded, and the job keeps its place. The writer side then skips the payload
+write and reports AXI_ERROR. A write error is taken from the B responses, which are
+all awaited before the completion. Every job therefore completes once, in ring order.
+
+LDPC encoder
+------------
+
+The encode path has two parts joined by ``sfec_enc_if``: the encode side of the TB
+unit (``sfec_tbcrc_enc``), which plans, reads the payload and segments, and
+``sfec_ldenc``, which encodes, rate-matches, interleaves and writes. The interface
+carries one command per code block, the block's K' bits as 64-bit words (MSB first,
+zero after the last bit) and, in the other direction, one job end per job with its
+error flag. Jobs run strictly in ring order.
+
+Encode side of the TB unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Planning. A second ``sfec_tbcrc_plan`` serves ring 1. Words 0 to 4 and the address
+  words of ring 1 sit where ring 0 has them, so the planner reads the descriptor as a
+  decode descriptor in which the reserved fields of ring 1 are replaced by
+  ``max_iter`` = 1 and no HARQ. The decode checks therefore apply as the interface
+  specification asks, and the planner's row count R (from the longest E of the TB)
+  is the number of parity rows the encoder computes.
+- Job queue. An 8-entry queue holds every accepted descriptor in ring order. Fetch
+  errors and rejected descriptors complete from the queue without memory traffic.
+  A job that runs waits at the head for its job end from ``sfec_ldenc``.
+- Payload reader (``sfec_tbcrc_enc_read``). Bursts come from ``sfec_burst_split``
+  and are requested only when the 32-beat RAM FIFO behind them has room for every
+  beat, so a long TB holds at most two bursts of DMA slots and the decode clients
+  keep theirs (design review DR-1). The words are realigned to the payload's first
+  byte by joining each 8-byte word with the next one.
+- Segmentation (``sfec_tbcrc_enc_seg``). All boundaries fall on whole bytes, so the
+  unit works in bytes: the TB CRC and CRC24B step over up to eight bytes a cycle,
+  with one XOR tree per byte count and a select behind them, and a funnel packs the
+  bytes of each block into words. A payload word that spans a block boundary is
+  split, and its rest opens the next block after the block's CRC24B.
+
+Encoder stages
+~~~~~~~~~~~~~~
+
+``sfec_ldenc`` is a pipeline of four stages. Two codeword banks pass from the loader
+to the parity stage to the serializer, and two linear buffers from the serializer to
+the output stage, so up to four blocks are in flight.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Module
+     - Work
+   * - Loader
+     - ``sfec_ldenc_load``
+     - set-up divisions, packing of the systematic words into Z-lane columns
+       0 to Kb' − 1 (fillers and BG2 columns past Kb are zero)
+   * - Parity
+     - ``sfec_ldenc_code``
+     - core rows, dual-diagonal solve, extension rows 4 to R − 1
+   * - Serializer
+     - ``sfec_ldenc_ser``
+     - walk of the circular buffer from k0, fillers dropped, into 64-bit words
+   * - Output
+     - ``sfec_ldenc_out``
+     - bit selection per interleaver row, interleaving, packing into beats
+   * - Writer
+     - ``sfec_ldenc_wr``
+     - bursts, B tracking and the job end
+
+- Set-up. Two ``sfec_divider`` instances in the loader work out K'/Z, the column
+  of the last buffer position and k0/Z on one side, and 64 mod Ncb', E/Qm and
+  (E/Qm) mod Ncb' on the other, where Ncb' is Ncb without the fillers. The column
+  facts are kept from the first block of a TB. Set-up takes about 80 cycles for a
+  first block and 55 for a later one, and overlaps the loading of the words.
+- Parity. A walk of the base-graph table feeds a three-stage reduction of the shift
+  modulo Z and an 8-entry queue. Each cycle one circulant is read from the bank,
+  rotated by ``sfec_ldcore_shifter`` (two register stages, 384 one-bit lanes) and
+  added into an accumulator. The core rows give λ0 to λ3 over the systematic
+  columns. With a the shift of the first parity column in rows 0 and 3 and b its
+  shift in the odd row (row 1 of BG1, row 2 of BG2), p0 = P^−b (λ0 + λ1 + λ2 + λ3),
+  p1 = λ0 + P^a p0, p3 = λ3 + P^a p0, and p2 = λ2 + p3 (BG1) or λ1 + p1 (BG2). Both
+  a and b are read from the table, so the BG1 set with b = 105 and the BG2 sets with
+  a = 1, b = 0 need no special case. The rotation of p0 and the extension rows wait
+  until the results they read are written. An extension row reads its circulants
+  except its own column and writes the sum as that column's parity. A result write
+  takes the one-port bank ahead of the next read, one cycle per row.
+- Serializer. It reads the columns from k0's column upwards, wrapping after the
+  column of position Ncb − 1, takes Z lanes of a column (fewer in the column of K'
+  and in the last one, none in the filler columns) and packs them into words, two a
+  cycle. It writes min(E, Ncb') + 64 bits, the compacted circular buffer starting
+  at k0. Selected bit t of the block is then word position t mod Ncb', and the 64
+  extra bits let any 64-bit window start below Ncb' without wrapping.
+- Output. Interleaver row i starts at (i·E/Qm) mod Ncb' and moves on 64 bits per
+  round. Each cycle one 64-bit window is read from the even and odd word memories
+  and shifted into place. After Qm windows a round buffer (three of them) holds
+  Qm·64 bits, and channel bit i + j·Qm of the round is bit j of row i, which is
+  fixed wiring for each Qm. The round leaves as 64-bit chunks into a packer that
+  places them at the job's running bit offset and emits byte-ordered beats, the
+  first at ``out_addr``'s byte offset. The last round of a row takes E/Qm mod 64 bits.
+- Writer. Beats wait in a 32-beat RAM FIFO. A burst closes at 16 beats, at the last
+  beat of a 4 KB page or at the job's last beat, so all its beats are buffered when
+  its address goes out. The strobes cover the bytes of the sequence, and the last
+  byte is written whole. A retire queue pairs every closed burst with its B
+  response in order, and the job end leaves after the last one.
+
+Errors and reset
+~~~~~~~~~~~~~~~~
+
+An errored payload beat arrives as zeros with its flag, and every block of the job
+from then on carries an abort flag. The job still passes every stage, so the banks
+and buffers turn over as usual, but its bursts from the first aborted block on are
+dropped in the writer and never reach the bus. A B error marks the job without
+stopping its later bursts. The job end carries the OR of both, and the job completes
+with AXI_ERROR in its ring position. Reset clears every pointer, ownership flag and
+queue, and no RAM content is used before it is written again.
+
+Cycles
+~~~~~~
+
+Each stage works on one block at a time, and a block moves on when the next stage is
+free. A bank is held from the loader to the end of the serializer, so with two banks
+the pace is the larger of the output stage and half the sum of the three bank
+stages. The budget for BG1 with Z = 384 and Qm = 2 is below, with E = 9,388 (rate
+near 0.9, one row beyond the core) and E = 25,344 (rate near 1/3, all 46 rows).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Rate near 0.9
+     - Rate near 1/3
+     - Rule
+   * - Loader
+     - 132
+     - 132
+     - K/64 words
+   * - Parity
+     - about 100
+     - about 340
+     - 67 core circulants, the solve and its drains, and per extension row its
+       circulants plus one write
+   * - Serializer
+     - about 75
+     - about 200
+     - min(E, Ncb') + 64 bits at 128 bits a cycle
+   * - Output
+     - 147
+     - 396
+     - E/64
+   * - Block pace
+     - about 155
+     - 396
+     - larger of the output and half the bank stages
+
+The cycles from a block's first systematic word to its last coded bit are the sum
+of the four stages, about 460 and 1,070. The first block of a job also waits for the
+planner and the payload read latency. With fast memory, ``test-top-enc-cycles``
+measures from the doorbell to the completion 618 cycles for one block near rate 0.9
+and 1,222 near 1/3, and 292 and 627 cycles per block for TBs of four blocks.
+
+Polar list decoder
+------------------
+
+``sfec_pscl`` decodes one codeword at a time with eight paths, following the rules of
+the interface specification, section Successive-cancellation list decoding. Its parts
+are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Job
+   * - ``sfec_pscl_load``
+     - two input buffers (channel LLRs and kind map) and the node classification
+   * - ``sfec_pscl_walk``
+     - depth-first walk of the decoding tree, f and g operations, path updates
+   * - ``sfec_pscl_llr``
+     - tree LLR memories of the eight paths, 64 f and g lanes per path, rate-0 costs
+   * - ``sfec_pscl_paths``
+     - metrics, memory pointers, PC registers, candidate forming, decided-bit words
+   * - ``sfec_pscl_sort``
+     - ranking of the 16 candidates, two register stages
+   * - ``sfec_pscl_order``
+     - the seven smallest magnitudes of a rate-1 node for every path
+   * - ``sfec_pscl_beta``
+     - partial sums of the current node and the left sums of every stage
+   * - ``sfec_pscl_out``
+     - decided-bit memory, CRC of every path, final choice, result beats
+
+Input buffers
+~~~~~~~~~~~~~
+
+We keep two buffers, so the front end loads the next codeword while the current one
+decodes. Two 32-lane beats make one 64-lane word of the channel memory, which holds
+both buffers. The kind map is kept as two flags per position (frozen, information)
+in flops. The flags of every node (all frozen, and up to 64 positions all
+information) are AND trees over the flags of the decode buffer, and the walk looks up
+the class of the node it moves to in the same cycle and registers it. A code counts
+as having PC bits when any position of its kind map is a PC bit, whatever the
+``has_pc`` field says. A buffer is released after its last result beat.
+
+Tree walk
+~~~~~~~~~
+
+The walk enters a node once its LLRs are computed. A rate-0, rate-1 or leaf node is
+decoded as a whole. Any other node starts the f operation of its left child. When a
+node is done, a left child stores its partial sums and starts the g operation of its
+right sibling, and a right child combines its sums with the left sums of its stage,
+one stage a cycle, until it reaches a left child or the root. The root is read
+directly from the channel memory, and a root that is itself rate-0 or rate-1 is first
+copied into the lanes unchanged.
+
+An operation computes one stage for all paths in lockstep, 64 lanes per path a cycle.
+
+- Stages 6 to 9 (64 to 512 LLRs) are kept in one path memory, an ``sfec_ram_1r1w`` of
+  8 slots x 64 lanes x 8 bits and 15 words. A parent of 128 or more LLRs is read in
+  two cycles per output word, first and second half.
+- Stages 0 to 5 are kept in flops, so an operation that reads them takes one cycle.
+- Every path has a pointer per stage to the slot that holds its LLRs of that stage.
+  A path always writes its own slot, and a new path copies its parent's pointers, so
+  a path copy never moves LLRs.
+- The lanes write a result register that also holds the LLRs of the node just
+  computed. Rate-0 costs are summed from it in an adder tree with one register stage
+  and accumulated per operation.
+
+The walk enters the child one cycle after an operation from flops, two after one from
+the path memory or the channel memory, and three when stages 6 to 9 were written, so
+that a read never meets the write of its word. A rate-0 child waits until its cost is
+summed, three cycles after an operation from flops and four after one from memory.
+
+Partial sums
+~~~~~~~~~~~~
+
+Each path has a 512-bit register of the current node's partial sums. The g
+operation takes its left sums from this register, because the right sibling always
+starts right after the left child completes. Left sums of stages 0 to 8 are kept per
+slot in flops with a pointer per path and stage, like the LLRs, for the combination
+when the right child completes. Stage 9 needs no left store, because the root's own
+sums are never used.
+
+Path updates
+~~~~~~~~~~~~
+
+Every metric update (leaf, rate-0 node, rate-1 step) goes through ``sfec_pscl_sort``.
+
+- In the issue cycle ``sfec_pscl_paths`` forms the 16 candidate metrics at 12 bits.
+  A fork uses candidates 2p and 2p + 1. An update without a fork uses only the even
+  candidates.
+- In the next cycle every candidate counts the valid candidates ahead of it (smaller
+  metric, or equal metric and lower number), which is its rank.
+- In the third cycle output r takes the candidate of rank r (or, without a fork,
+  candidate 2r), subtracts the metric of rank 0 and saturates at 1,023. A fork
+  copies the parent's pointers, PC register, partial decided-bit word and rate-1
+  flips into path r in the same edge.
+
+So one update takes three cycles. The walk waits for a fork's commit, but goes on
+after a rate-0 node or PC leaf while its update is in flight, and only the next
+update waits for it. A PC leaf decides at issue, since it does not fork.
+
+For a rate-1 node ``sfec_pscl_order`` finds, for each path as the node is entered, its
+positions in increasing magnitude, one every two cycles, by a masked minimum over the
+64 lanes split into eight groups. A step t < min(7, m) forks every path into keep and
+flip of its own t-th position, looked up through the path's origin at node entry, and
+records the flip in a 7-bit mask. At the end the partial sums are the hard decisions
+of the origin's LLRs with the recorded flips applied, and the decided bits are their
+polar transform. Rate-1 nodes leave the PC registers alone, because a code with
+rate-1 nodes has no PC bit that could read them.
+
+Decided bits and result
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Information bits are appended to a 64-bit word per path at the common fill count (a
+leaf adds one bit, a rate-1 node m bits). A full word is written to the slot of its
+path in the decided-bit memory (8 slots x 64 bits, 16 words), and the path's pointer
+for that word is set to its own slot. The last partial word is written at the end of
+the walk.
+
+``sfec_pscl_out`` then reads the words in order and advances a CRC remainder per path
+by 64 bits a cycle. Bits past the count are zero, and trailing zeros do not change
+whether the remainder is zero, so the check needs no shift. The choice is a
+three-level tree over metric and path number among the paths that pass, or among all
+paths when none does. The chosen path's words are sent as result beats, one every
+two cycles, with bits past K cleared.
+
+Memories and timing
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Width x depth
+     - Macro, tiles
+   * - channel memory (two buffers)
+     - 384 x 32
+     - fakeregfile_64x64, 6
+   * - path memory, stages 6 to 9
+     - 4,096 x 16
+     - fakeregfile_32x46, 90
+   * - decided-bit memory
+     - 512 x 16
+     - fakeregfile_64x64, 8
+
+The rest (kind flags of both buffers, LLR stages 0 to 5, left sums and the partial
+sums, the first half of a two-cycle read) are flops, about 29,000 of them.
+
+The codeword of the target (N = 1,024, K = 311 with CRC11, no PC bits, A = 300,
+E = 1,000) takes 2,387 cycles from its first input beat to its last output beat
+(``make test-pscl``), against the requirement of 4,096. The walk does not depend on
+the LLR values, so every codeword with the same kind map takes the same time.
+
+Polar encoder
+-------------
+
+``sfec_penc`` encodes one DCI or PBCH payload at a time. The payload comes inline in
+the descriptor, so the unit has only a write client.
+
+#. The checks of the interface specification run in the cycle after the descriptor
+   is accepted. A DCI below 12 bits is padded with zeros.
+#. CRC24C runs over a 192-bit message with the payload right-aligned, 64 bits a cycle.
+   Leading zeros leave a zero-start CRC unchanged, so the 24 ones of a DCI are simply
+   placed in front of the payload. The RNTI is XORed onto the last 16 CRC bits.
+#. The CRC interleaver walks the 164-entry pattern, eight entries a cycle. Entry m is
+   taken when it is at least 164 − K, and c'_k is then bit pattern(m) of the bit-reversed
+   K-bit word, so no subtraction is needed.
+#. ``sfec_polar_build`` runs in parallel with n_max = 9. The information positions
+   then take c' in increasing position order, 32 positions a cycle.
+#. The first N rows of G_512 are G_N followed by zeros, so one 512-bit XOR network
+   serves every N. The sub-block interleaver is wired for each of the five N, and the
+   result is tiled to 512 bits.
+#. Bit selection is a rotation of that word. A repeated selection reads the same
+   512-bit pattern every beat, and a punctured one starts N − E bits in. The same
+   rotation also aligns the output to the byte offset of ``out_addr``, so every output
+   beat is the rotated word with the bits outside 0 ≤ k < E cleared.
+#. ``sfec_polar_writer`` writes the beats (at most five) and counts the B responses,
+   and the completion follows.
+
 Common blocks
 -------------
 
@@ -358,9 +834,10 @@ Common blocks
 RAMs
 ----
 
-Every RAM of this build is an ``sfec_ram_1r1w`` and maps to fakeregfile macros (a
-fakeregfile_128x64 holds 128 words of 64 bits). ``sfec_ram_1p`` has no instance
-yet. The table gives width in bits and depth in words at 384 lanes.
+Every RAM of this build but one is an ``sfec_ram_1r1w`` and maps to fakeregfile
+macros (a fakeregfile_128x64 holds 128 words of 64 bits). The polar LLR store is an
+``sfec_ram_1p`` on fakeram7 macros, because its fetch and its walk never overlap. The
+table gives width in bits and depth in words at 384 lanes.
 
 .. list-table::
    :header-rows: 1
@@ -371,6 +848,9 @@ yet. The table gives width in bits and depth in words at 384 lanes.
    * - DMA read slots (``sfec_dma_read``)
      - 1 x 512 x 512
      - fakeregfile_128x64, 32
+   * - descriptor queues (``sfec_host_queue``)
+     - 1 x 385 x 32
+     - fakeregfile_32x46, 9
    * - payload store (``sfec_tbcrc_wbuf``)
      - 1 x 512 x 32
      - fakeregfile_64x64, 8
@@ -384,8 +864,8 @@ yet. The table gives width in bits and depth in words at 384 lanes.
      - 1 x 512 x 128
      - fakeregfile_128x64, 8
    * - HARQ write buffer (``sfec_harq_writer``, RAM FIFO)
-     - 1 x 512 x 256
-     - fakeregfile_128x64, 16
+     - 1 x 512 x 1,024
+     - fakeregfile_128x64, 64
    * - hard-decision output (``sfec_ldctl_out``)
      - 2 (one per engine) x 384 x 22
      - fakeregfile_64x64, 6
@@ -398,7 +878,32 @@ yet. The table gives width in bits and depth in words at 384 lanes.
    * - Q buffer (``sfec_ldcore``)
      - 2 (one per engine) x 3,456 x 57
      - fakeregfile_64x64, 54
+   * - polar LLR store (``sfec_pfront_fetch``)
+     - 1 x 384 x 512, and one beat in flops
+     - fakeram7_256x256, 4
 
 The lane count is the parameter ``Lanes`` of ``sfec_top``, ``sfec_ldctl`` and
 ``sfec_ldcore``, so that layout can run at a reduced size. It scales the engine RAMs,
 and at a reduced size some of them become flops. The shipped configuration is 384.
+
+Synthesis and timing
+--------------------
+
+``make synth`` maps a unit or the top with Yosys (slang front end) and times the
+netlist with OpenROAD at the slow corner, 3.0 ns clock, before placement. The clock
+is ideal, wires use the wire-load model and ``rst_n`` is a false path, because the
+reset net is buffered only at placement and its timing is checked after layout. A
+unit alone has its interface ports at the top, with input and output delays of 30%
+of the period. The figures are in the README.
+
+Two rules keep the 384-lane engine in time and in reach of synthesis:
+
+- A net that reaches every RAM tile of an engine leaves a flop. The check-node store
+  read enable drives 204 tiles (12 groups of 17), so it is registered one stage
+  early instead of being decoded from the read tag in its own cycle. Decoded by a
+  gate, it missed the clock by 530 ps in ``make synth SFEC_TOP=sfec_ldcore``.
+- A per-lane choice among several lanes or slots picks from fixed lanes or from one
+  shared vector. A variable index into the whole lane vector inside a per-lane loop
+  makes synthesis build a full-width multiplexer for every lane, which stalled the
+  synthesis of the 384-lane engine. The update path selects its slot record once for
+  all lanes, and the CRC read-out moves a segment to lane 0 with fixed-lane choices.

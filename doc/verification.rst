@@ -22,11 +22,15 @@ Running the tests
   target of ``TESTS`` in parallel through ``dv/scripts/run_tests.py``. Logs go to
   ``build/logs``, and the last line gives the counts of passed and failed targets. A target named in
   ``dv/known_failures.txt``, with its reason, is reported as a known failure.
-- ``make ci`` runs ``make lint`` (Verilator ``-Wall`` and slang on the whole design),
-  ``make elab`` (Yosys reads the design and must report no latch, loop, undriven or
-  multiply driven net) and ``make test``.
+- ``make ci`` builds the shared binaries, then runs ``make lint`` (Verilator ``-Wall``
+  and slang on the whole design), ``make elab`` (Yosys reads the design and must report
+  no latch, loop, undriven or multiply driven net), every target of ``make test`` and
+  the planted faults of the units listed in ``MUTANT_UNITS``, all under one runner. The
+  runner starts as many targets at once as the process may use cores (its CPU
+  affinity, so ``taskset`` is honoured), and reports each target's wall and processor
+  time.
 - A single test runs as ``make test-<name>``. Each builds in its own folder under
-  ``build/``.
+  ``$(BUILD)``, which is ``build/`` unless given on the command line.
 
 Reference model
 ---------------
@@ -36,7 +40,7 @@ defines it: descriptor checks, segmentation and rate matching, the HARQ span, ro
 rate recovery with the specified repetition order, HARQ combining and the packed
 buffer image, the layered min-sum decoder with early termination, CRCs, desegmentation,
 the completion record and the poison table. The tests require the RTL to match it bit
-for bit, iteration counts included. Rings 1 to 3 give UNSUPPORTED.
+for bit, iteration counts included.
 
 - The shift coefficients are read at run time from py3gpp's own ``bg1.csv`` and
   ``bg2.csv``. The folder is found when the library is built and can be overridden
@@ -64,13 +68,104 @@ py3gpp:
   specification, and whole chains agree with py3gpp's rate matching and recovery.
 - The decoder agrees with a Python transcription of the specification text on clean
   and noisy codewords, in bits, iteration count and early-termination decision.
-- Job records are checked for 152 blocks, the largest TBS, INVALID_PARAM, FETCH_ERROR
-  and UNSUPPORTED, and status precedence. HARQ retransmissions whose blocks differ in
+- Job records are checked for 152 blocks, the largest TBS, INVALID_PARAM and
+  FETCH_ERROR, and status precedence. HARQ retransmissions whose blocks differ in
   E, poisoning, HARQ_DEP, clearing and the sticky flag are run through the model.
 
 ``make bler`` (``dv/unit/model/bler.py``) runs BLER curves of the model against
 py3gpp's floating-point ``nrLDPCDecode`` at equal iteration count, for BG1 and BG2 at
 rates near 1/3, 1/2 and 0.9. It runs outside ``make test``.
+
+Encoder models
+~~~~~~~~~~~~~~
+
+The model also runs LDPC encode jobs (``dv/model/ldpc_enc.cpp``) and polar encode jobs
+(``dv/model/polar_enc.cpp``). The encode job takes the decode planner with the ring 1
+reserved fields cleared, so its checks and its segmentation and rate-matching figures
+are the decode job's.
+
+- The LDPC encoder inverts the 4Z-by-4Z core of rows 0 to 3 once per graph and Z by
+  Gauss-Jordan elimination over GF(2), then solves each extension row through its
+  degree-one column. It assumes no core structure beyond what the tables hold, and it
+  fails when a row has a second extension column.
+- The polar encoder computes N (TS 38.212 section 5.3.1), the pre-frozen set (section
+  5.4.1.1), the information set, the CRC interleaver, the kernel and the bit selection.
+  The reliability sequence, the CRC interleaver pattern and the sub-block interleaver
+  pattern are read from py3gpp's Python sources next to the base-graph folder.
+- For an encode job the injected errors are named as for decode jobs. ``llr_read``
+  stands for the payload read and ``payload_write`` for the coded-bit write.
+
+``make test-model-encode`` (``dv/unit/model/test_encode.py``) checks the encoders
+against py3gpp:
+
+- Codewords of every lifting size reachable on each graph (51 on BG1, 44 on BG2)
+  equal py3gpp's, fillers and the punctured 2Z columns included.
+- Whole encode jobs equal the py3gpp chain bit for bit, with every Qm, one to four
+  layers, every RV, limited Ncb, RV3 wrap, unequal E_r, one to 12 blocks and CRC16
+  and CRC24A either side of A = 3,824. The record and the zero bits after the last
+  coded bit are checked too.
+- Polar encode jobs for every A from 1 to 140 at three E each, PBCH at seven E, and
+  the mother-code size of every aggregation level. Repetition, puncturing and
+  shortening all occur. The CRC block with its RNTI mask equals ``nrCRCEncode``.
+- Every INVALID_PARAM condition of both rings is rejected, legal boundaries pass, and
+  reserved fields of ring 1 are ignored.
+
+Polar decode model
+~~~~~~~~~~~~~~~~~~
+
+The polar decode job is modelled in ``dv/model/polar.cpp`` (code construction, rate
+matching and recovery, the list decoder) and ``dv/model/polar_job.cpp`` (descriptor,
+segmentation, payload and record). The list decoder takes log2 N, the kind of every u
+position and the 6-bit decoder inputs, and returns the K information bits of the chosen
+path, its CRC verdict, its final metric and the number of surviving paths whose CRC
+passes. The reliability sequence is read from py3gpp's Python sources next to the
+base-graph folder and must be a permutation of 0 to 1,023.
+
+``dv/unit/model/test_polar.py`` runs under ``make test-model`` and checks:
+
+- the reliability sequence and the sub-block interleaver against py3gpp, and CRC6 and
+  CRC11 against ``nrCRCEncode``;
+- the information set of every N from 32 to 1,024 against py3gpp's
+  ``generate_5g_ranking`` where py3gpp carries the step (no PC bits, no pre-frozen
+  positions), and N, the pre-frozen set, the information set and the PC positions of
+  about 470 UCI codes against a transcription of TS 38.212 sections 5.3.1, 5.3.1.2 and
+  5.4.1 in ``dv/tests/polar_image.py``;
+- codewords against ``nrPolarEncode`` and repetition against ``nrRateMatchPolar`` and
+  ``nrRateRecoverPolar``, with the channel interleaver of the transcription applied,
+  since py3gpp has neither the triangular interleaver nor puncturing and shortening;
+  those two and the PC bits are checked against the transcription only;
+- a noiseless decode at every N from 32 to 1,024 that returns the transmitted bits
+  with metric 0;
+- the decoder against a Python transcription of the list-decoding rules of the
+  specification on 68 codewords, noisy, with equal magnitudes and with CRC failures, in
+  bits, CRC verdict, final metric and passing-path count;
+- whole jobs with one and two segments, odd A and odd E, the record fields and every
+  INVALID_PARAM condition, the LLRs built by the transcription.
+
+We had to choose a reading in these places of the specification:
+
+- The PC register of a rate-1 node is updated with the node's u bits, although no code
+  with rate-1 nodes has PC bits, so the choice never shows.
+- A rate-1 node re-sorts its positions for every path at the node's start, and the flip
+  order does not change as paths fork at later steps, as the text says.
+- The cost of a rate-0 node or a forked candidate is added to the 10-bit metric in a
+  sum that saturates at 4,095, even when the cost alone exceeds 4,095.
+- Candidates are ranked by their 12-bit sums, before the subtraction and its
+  saturation at 1,023.
+- The final metric in the record is the chosen path's metric after the last
+  subtraction, so it is 0 whenever the chosen path is the best one.
+- With two segments and odd E the last LLR is neither read for decoding nor checked.
+  The harness allows reads of it.
+
+``make bler`` also runs ``dv/unit/model/bler_polar.py``: UCI with A = 12 (E = 64),
+A = 19 (E = 240) and A = 300 (E = 1,000), BPSK on AWGN with NumPy noise on fixed seeds.
+The bit-exact model, fed ``round(2L)`` of the channel LLR L, is compared with a
+floating-point list decoder with L = 8 written in NumPy in the same script (plain
+LLR-domain SCL with exact path-metric increments, no node shortcuts, no saturation,
+the same PC register and CRC-aided choice). py3gpp's ``nrPolarDecode`` is a plain SC
+decoder and Sionna's list decoder needs PyTorch with its CUDA packages, so neither is
+used. The script reports the Es/N0 at BLER 1e-2 of both and fails on a gap above
+0.25 dB.
 
 Constant tables
 ---------------
@@ -104,6 +199,53 @@ when the case or the script changes.
   also names the encoded TB, which an OK payload must equal.
 - For a retransmission with ``span=auto`` the stored span is computed in software
   from the rule of the interface specification, section HARQ span and write-back.
+
+Encode vectors
+~~~~~~~~~~~~~~
+
+Cases of the encode rings (``enc-*`` and ``penc-*``) go through
+``dv/tests/encode_image.py``. Its lines are ``enc`` and ``penc`` for one job,
+``enc-sweep`` for every lifting size of a graph, ``penc-sweep`` and ``penc-al`` for
+ranges of A and aggregation levels, ``enc-invalid`` and ``penc-invalid`` for
+descriptors that fail a check (their buffers are traps), and ``loop`` for an encode
+job followed by a decode of its output. Decode lines of ``ldpc_image.py`` can be mixed
+in. The expected coded bits of every job are written next to the manifest and
+compared with the design's buffer byte by byte.
+
+- LDPC: the payload is random bits from NumPy. The TB CRC, segmentation, encoding and
+  rate matching come from ``nrCRCEncode``, ``nrCodeBlockSegmentLDPC``,
+  ``nrLDPCEncode`` and ``nrRateMatchLDPC``, with the work-arounds of the decode
+  vectors for BG2 at small Z, long CRCs and limited Ncb (listed under What is not
+  verified). Because
+  ``nrRateMatchLDPC`` takes one layer, each block is matched alone with its own E_r,
+  which the script computes from the specification.
+- Polar: the CRC block comes from ``nrCRCEncode`` with the RNTI as its mask, over 24
+  ones and the padded payload. When E is at least N, ``nrPolarEncode`` with the CRC
+  interleaver and ``nrRateMatchPolar`` give the coded bits. Below N, py3gpp has no
+  pre-frozen set and no puncturing or shortening, so the script builds the
+  information set from py3gpp's reliability order and sub-block interleaver, and
+  applies the bit selection of TS 38.212 section 5.4.1.2 itself. N follows section
+  5.3.1 in the script in all cases, since ``nrPolarEncode`` takes N as given.
+- The script rejects a case line whose descriptor would fail its checks, so every
+  valid-looking job is meant to be OK.
+- A loop-back job writes NumPy noise of its own seed. After the encode completes, the
+  harness maps the design's coded bits to ±1, adds the noise, scales and rounds to
+  8-bit LLRs and posts the decode job, which must end OK with the original payload.
+
+Polar decode vectors
+~~~~~~~~~~~~~~~~~~~~
+
+Cases of ring 2 (``pdec-*``) go through ``dv/tests/polar_image.py``. Its lines are
+``pjob`` for a UCI message and ``praw`` for a descriptor that fails a check (its
+buffers are traps). LDPC lines of ``ldpc_image.py`` can be mixed in. The payload is
+random bits from NumPy, its CRC comes from ``nrCRCEncode``, and segmentation, code
+construction, PC bits, the kernel, bit selection and the channel interleaver come from
+the script's transcription of TS 38.212, which ``test-model`` checks against py3gpp and
+the model. Noise is Gaussian from NumPy on the case's seed, or random, flipped or zero
+LLRs for CRC failures. The manifest carries C, K and log2 N, which the harness compares
+with the record, and the payload, which an OK job marked ``expect_ok`` must return.
+The harness (``dv/tb/polar.cpp``) checks every record word, the payload bytes and the
+buffer windows against the model, and a case can require that every path fails its CRC.
 
 Top-level harness
 -----------------
@@ -243,6 +385,17 @@ Unit testbenches
        7001. The 384-lane run covers Z from 2 to 384 on both graphs. Each block comes
        back once and ``blocks_done`` pulses once per block. A fourth run of 24 BG1
        blocks at Z = 384 reports the engine's cycles per block and per iteration.
+   * - ``test-pscl``
+     - ``sfec_pscl`` in a C++ harness, codewords from ``dv/unit/pscl/cases.py``
+     - every output bit, ``out_last`` and the summary fields against the model's list
+       decoder for 88 codewords: every N from 32 to 1,024, with and without PC bits, all
+       three rate-matching modes, high and low SNR, equal-magnitude inputs for sorter
+       ties, all-zero inputs, 40 random codes, and two codewords whose best metric passes
+       1,023 before the subtraction. Random gaps and stalls on both streams, two seeds,
+       one with a reset in mid-decode after which the lost codewords are sent again,
+       ``in_ready`` and ``out_valid`` low in reset. A third run sends the N = 1,024,
+       A = 300, E = 1,000 codeword alone and fails above 4,096 cycles from the first
+       accepted input beat to the last output beat.
    * - ``test-model``
      - the reference model
      - see Reference model above
@@ -321,13 +474,123 @@ operators. Later draws only add rows.
 ``build/mutants``, never to the RTL itself, runs the row's test against it and
 records a verdict per row. A survivor needs a new test, or an equivalence proof with
 eqy or mcy and a line in ``dv/mutants/waivers.tsv``. At most two waivers may rest on
-an argument alone. ``make mutants-<unit>`` runs one unit's rows, and ``make ci``
-runs every unit's share. They are not part of ``make test``.
+an argument alone. A build error or a wall-clock time-out gives no verdict and fails
+the run. A failed assertion or the testbench's cycle watchdog is a kill.
 
-The table holds 30 rows: two for the common blocks, four each for ``sfec_host`` and
+- ``make mutants`` and ``make mutants-<unit>`` first run each test on a clean copy,
+  which sets the time limit to four times the clean run, and then write the new line
+  number of any row whose line moved back into the table.
+- ``make mutant-<id>`` runs one row against its test alone, with a 30-minute limit. CI
+  runs one such target per row of the units in ``MUTANT_UNITS``
+  (``dv/unit/mutants/unit.mk``) and relies on its own run of the same test on the
+  clean tree.
+- Every copy links the reference-model library of the main build instead of
+  building its own.
+- A row whose waiver rests on eqy is proved first, against the unmodified tree. Once
+  eqy proves it, its test is not run, because an equivalent fault cannot be caught.
+  Each eqy job collects the whole module into one partition, which is one proof
+  instead of one per net and takes a tenth of the time.
+- ``test-ldcore`` builds its 384-lane model after the 128-lane runs, so a fault that
+  those runs catch costs one model build.
+
+The first draw gave 30 rows: two for the common blocks, four each for ``sfec_host`` and
 ``sfec_dma``, and five each for ``sfec_tbcrc``, ``sfec_ldrr``, ``sfec_ldctl`` and
-``sfec_ldcore``, half of them in control logic. ``dv/mutants/results.tsv`` records
-the verdicts of the last full run.
+``sfec_ldcore``, half of them in control logic. Later draws added four rows each, two
+in control logic, for ``sfec_harq`` (M31 to M34), ``sfec_ldenc`` (M35 to M38), the
+encode side of ``sfec_tbcrc`` (M39 to M42, drawn with ``--files``), ``sfec_pfront``
+(M43 to M46), ``sfec_pscl`` (M47 to M50) and ``sfec_penc`` (M51 to M54). The units
+without a unit testbench name the top-level mix test of their ring.
+``dv/mutants/results.tsv`` records the verdict of each row from its last run.
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys jobs in ``dv/formal`` through Yosys
+``read_slang``. Each job wraps one design unit in a small environment that drives it
+from free inputs, follows the data with a scoreboard and states the properties as
+immediate assertions, the form the formal flow accepts. The same wrapper repeats each
+property as a concurrent assertion with an implication, and ``make formal`` also builds
+every wrapper with Verilator and runs it for 200,000 cycles of random stimulus with
+resets in traffic, where the concurrent forms are checked. A counterexample, an
+undecided proof and a time-out all fail the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job and task
+     - Design and size
+     - Properties
+     - Result
+   * - ``fifo`` ``fifo3``, ``fifo4``
+     - ``sfec_fifo`` with 3 and 4 entries of 2 bits
+     - no word popped that was not pushed, the word popped under any number is the one
+       pushed under it, never more words held than the depth, a held word always
+       offered
+     - proved for traces of any length (PDR)
+   * - ``fifo`` ``skid``
+     - ``sfec_skid`` with 2-bit data
+     - the same, with two words held at most
+     - proved (PDR)
+   * - ``fifo`` ``ram_fifo``
+     - ``sfec_ram_fifo`` with a 2-entry RAM and 1-bit data
+     - the same, with at most five words held and a held word offered within two
+       cycles
+     - proved (PDR)
+   * - ``dma_read``
+     - ``sfec_dma_read`` with two clients and four slots, against a memory that
+       returns the bursts of different IDs in any order and interleaves their beats,
+       with SLVERR on chosen addresses
+     - every beat a client receives is the next beat of its oldest request not yet
+       returned, with the data of that address (zero with the error flag on an errored
+       beat) and LAST on the burst's last beat, and no burst is returned that was not
+       requested
+     - bounded, 12 cycles from reset (BMC). The cover task shows that each client
+       receives its second burst within the bound, so the bound reaches only short
+       traces. PDR did not finish in 30 minutes.
+
+Coverage
+--------
+
+``make coverage`` rebuilds every simulation model with Verilator's line coverage in
+``$(BUILD)/coverage``, runs every unit and top-level test there (not ``test-model``
+and ``test-tables``, which simulate no RTL) and merges the points with
+``verilator_coverage``. Verilator places a line point in every branch of every ``if``
+and ``case``, so the figure counts lines and branches together. A source point counts
+once, however many instances carry it, and is hit if any instance runs it.
+``dv/coverage/summary.py`` prints the figure per unit and in total, and the target
+fails below 90% or with a cover point of the plan missed. The exclusions, each with
+its reason, are in ``dv/coverage/exclusions.txt``:
+
+- the bound checkers, which are verification code,
+- the simulation models of the ASAP7 memory macros,
+- testbench and cover-point code under ``dv``.
+
+The cover points of the test plan are bound into the top-level build from
+``dv/coverage/sfec_cover.sv``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Condition
+   * - ``c_fifo_full_push``
+     - a push waits on a full ``sfec_fifo``
+   * - ``c_dma_slots_exhausted``
+     - every read slot of ``sfec_dma`` is held
+   * - ``c_dma_read_error``
+     - an R beat arrives with SLVERR or DECERR
+   * - ``c_dma_reset_outstanding``
+     - reset is asserted while reads are outstanding
+   * - ``c_cpl_window_full``
+     - a ring's window of completion writes awaiting B is full
+   * - ``c_ring_halted``
+     - a ring is halted after a failed completion write
+   * - ``c_harq_older_overlap``
+     - a combining block's region overlaps an older HARQ write
+   * - ``c_pack_two``
+     - the engine starts a group of two packed blocks
+   * - ``c_pack_four``
+     - the engine starts a group of four packed blocks
 
 Test targets
 ------------
@@ -339,6 +602,8 @@ Test targets
      - What it checks
    * - ``test-model``
      - the reference model against py3gpp and against itself
+   * - ``test-model-encode``
+     - the LDPC and polar encoder models against py3gpp
    * - ``test-tables``
      - every constant-table entry against py3gpp
    * - ``test-common``
@@ -359,9 +624,10 @@ Test targets
      - register reset values, field masks, read-only and write-only behaviour, SLVERR
        on unmapped addresses, ignored address bits, the cycle counter and its clear,
        writes ignored while a ring is enabled, interrupt condition and enable, CMD[0]
-   * - ``test-top-unsupported``
-     - 60 descriptors on rings 1 to 3 complete in order with UNSUPPORTED, with and
-       without interrupts
+   * - ``test-top-rings-invalid``
+     - 60 random descriptors on rings 1 to 3 with an out-of-range payload size
+       complete in order with INVALID_PARAM and touch no memory, with and without
+       interrupts
    * - ``test-top-dec-single``
      - single-block TBs on BG1 and BG2 at several Qm
    * - ``test-top-dec-multi``
@@ -420,6 +686,10 @@ Test targets
      - 200 BG1 blocks at Z = 384, five rows, Qm = 4, eight iterations, first
        transmissions with write-back, 200-cycle read latency. It fails below 4.0 Gb/s
        or below 85% busy on either engine.
+   * - ``test-top-throughput-retx``
+     - the same 200 blocks as RV2 retransmissions, combining with and writing back
+       over RV0 values stored by an untimed first pass. A limited buffer of Ncb =
+       9,600 keeps RV2 inside the five-row span. It fails on the same bounds.
    * - ``test-top-dr1-retx-latency``
      - six-block retransmissions with combining and write-back at 200-cycle latency,
        with rings 1 to 3 busy
@@ -451,23 +721,102 @@ Test targets
        nothing
    * - ``test-top-rev2-rep-order``
      - saturating repetitions where the order of addition decides the sums
+   * - ``test-top-enc-basic``
+     - LDPC encode jobs on both graphs with one and several blocks, some with random
+       reserved fields
+   * - ``test-top-enc-zsweep-bg1``, ``test-top-enc-zsweep-bg2``
+     - every lifting size each graph can reach, RV stepping through 0 to 3
+   * - ``test-top-enc-qm``
+     - every Qm with one to four layers, hostile memory
+   * - ``test-top-enc-rv``
+     - every RV on both graphs and RV3 selections that wrap past Ncb
+   * - ``test-top-enc-lbrm``
+     - limited Ncb with every RV on both graphs and the smallest legal Nref
+   * - ``test-top-enc-multi``
+     - TBs of 3 to 12 blocks with unequal E_r
+   * - ``test-top-enc-c152``
+     - the largest TB (C = 152) at a rate near 0.9
+   * - ``test-top-enc-bg2-short``
+     - BG2 with 6, 8 and 9 systematic columns
+   * - ``test-top-enc-crc16``
+     - CRC16 up to A = 3,824 and CRC24A above it
+   * - ``test-top-enc-invalid``
+     - 14 failing descriptors between valid jobs, touching nothing but their slots
+   * - ``test-top-enc-err-read``, ``test-top-enc-err-write``
+     - SLVERR on a payload read, SLVERR and DECERR on coded-bit writes, with clean
+       jobs after them
+   * - ``test-top-enc-reset-mid``
+     - two resets while coded bits are being written, a register read in the first
+       cycle after each, and the jobs posted afterwards exact
+   * - ``test-top-enc-mix``
+     - decode jobs behind encode TBs of 36 and 24 blocks under 200-cycle read
+       latency, reporting the longest decode latency
+   * - ``test-top-enc-loop``
+     - loop-back of three TBs from ring 1 through NumPy noise to ring 0
+   * - ``test-top-enc-cycles``
+     - prints encoder cycles per block (BG1, Z = 384, rates near 1/3 and 0.9) and per
+       DCI (AL 1 and AL 16), for one job and for back-to-back jobs, fast memory
+   * - ``test-top-penc-a``
+     - every DCI size from 1 to 140 with random E and RNTI, random bits past A
+   * - ``test-top-penc-al``
+     - every aggregation level with E = 108·AL at eight payload sizes
+   * - ``test-top-penc-pbch``
+     - PBCH with E = 864 and other E, the RNTI field ignored
+   * - ``test-top-penc-rnti``
+     - one DCI under six RNTIs
+   * - ``test-top-penc-e``
+     - E from K up to 1,728 around N, with puncturing, shortening and repetition
+   * - ``test-top-penc-invalid``
+     - 11 failing descriptors between valid jobs
+   * - ``test-top-penc-err-write``
+     - SLVERR and DECERR on coded-bit writes
+   * - ``test-top-penc-reset-mid``
+     - resets among polar and LDPC encode jobs
+   * - ``test-top-penc-mix``
+     - polar encode jobs among LDPC decode and encode jobs, 200-cycle read latency
+   * - ``test-pscl``
+     - ``sfec_pscl`` alone, with the cycle target of the N = 1,024 codeword
+   * - ``test-top-pdec-modes``
+     - repetition, puncturing and shortening at every N from 32 to 1,024, with and
+       without PC bits, and two low-SNR jobs
+   * - ``test-top-pdec-sizes``
+     - A = 12, 19, 20, 300, 359, 360, 361, 1,012, 1,013 and 1,706, one and two segments,
+       odd A and odd E, E up to 8,000, hostile memory
+   * - ``test-top-pdec-pc``
+     - the PC-bit exception on both sides of E = 195 + A for A = 12, 15 and 19
+   * - ``test-top-pdec-crc-fail``
+     - codewords whose CRC fails on every path, with one and two segments
+   * - ``test-top-pdec-invalid``
+     - A of 0, 11, 1,707 and 2,047, E_r one below K_r + n_PC at both CRC lengths and
+       with two segments, E = 0, each beside its legal boundary
+   * - ``test-top-pdec-err-llr-read``
+     - SLVERR on the second LLR burst of a two-segment job, the jobs around it unaffected
+   * - ``test-top-pdec-err-payload-write``
+     - DECERR on the result write of a 1,706-bit payload
+   * - ``test-top-pdec-reset-mid``
+     - two resets while ring 2 decodes, each followed by a register read in its first
+       cycle, with LDPC decodes in flight, the lost jobs posted again
+   * - ``test-top-pdec-mix``
+     - polar decodes in random order among ring 0 decodes, hostile memory
 
 Targets outside ``make test``: ``lint``, ``elab``, ``mutants``, ``mutants-<unit>``,
-``bler``, ``model-lib``, ``synth`` and ``pnr``. ``make throughput`` is a short name
+``mutant-<id>``, ``formal``, ``coverage``, ``bler``, ``model-lib``, ``synth`` and
+``pnr``. ``make throughput`` is a short name
 for ``test-top-throughput``.
 
 What is not verified
 --------------------
 
-- The LDPC encode, polar decode and polar encode paths are not built. Rings 1 to 3 are
-  checked only for their UNSUPPORTED completions. No encoder output is compared with
-  py3gpp, and the PC-bit exception, the list decoder's cycle target and the UCI BLER
-  cases have no test. Of their constant tables, only the entries are checked.
-- There is no coverage target, so line, branch and cover-point coverage are not
-  measured. There is no formal target, and the concurrent assertions run in
-  simulation only.
-- The planted-fault table has no rows yet for ``sfec_harq``.
-- BLER curves run on the model outside CI and cover the LDPC cases only.
+- Of the polar constant tables, only the entries are checked.
+- ``make formal`` proves the FIFOs and, bounded to 12 cycles from reset, the DMA read
+  ordering. The host's completion order and exactly-once rule and the HARQ interlock
+  have no formal proof. They are checked in simulation only, by ``sfec_host_chk``,
+  ``sfec_harq_chk``, ``sfec_dma_chk``, ``sfec_top_chk`` and the harness.
+- ``make formal`` and ``make coverage`` run outside CI.
+- Planted faults M32 and M33 in ``sfec_harq`` survive ``test-harq`` without a test or
+  a proof. M35 to M46 and M51 to M54 have not been run, because each needs a full
+  top-level build, and their units' shares are not in CI.
+- BLER curves run on the model outside CI.
 - There is no gate-level simulation target. ``make synth`` and ``make pnr`` run
   outside CI.
 - ``test-ldcore`` reports the engine's cycles per block without a bound. The
@@ -484,3 +833,27 @@ What is not verified
 - With a limited Ncb the vectors rest on the script's own k0 and Ncb, since py3gpp's
   public rate matcher has no limited buffer. The model's planner is checked against
   the same formulas, not against an outside implementation.
+- py3gpp has no triangular channel interleaver, no puncturing or shortening and no PC
+  bits, so those steps of the polar decode vectors rest on the transcription in
+  ``dv/tests/polar_image.py``, which is checked against the model and not against an
+  outside implementation.
+- The floating-point list decoder of the UCI BLER comparison is our own NumPy code.
+- For polar encoding with E below N, py3gpp has no pre-frozen set and no puncturing or
+  shortening, so the expected bits rest on the information set and bit selection that
+  ``dv/tests/encode_image.py`` builds on py3gpp's reliability order and sub-block
+  interleaver. N comes from the script's transcription of TS 38.212 section 5.3.1 in
+  every case. py3gpp has no DCI encoder, so the CRC over 24 ones and the payload with
+  the RNTI mask is ``nrCRCEncode`` with its mask argument. Sionna's 5G polar encoder
+  was not installed or compared.
+- BG2 cannot reach Z of 2 to 6, 9 and 13 with a legal descriptor (A of at least 24 and
+  a multiple of 8), so the BG2 encode sweep covers 44 lifting sizes.
+- The polar decode ring takes no part in the mixed encode tests.
+- ``test-top-enc-cycles`` measures with the fast memory profile, and its figures
+  include the descriptor fetch, the payload read and the completion write. No target
+  is set for them.
+- Codes with PC bits (A ≤ 19) have N of at most 256, so PC bits are tested at N = 32 to
+  256 only.
+- No list-decoder stimulus holds a path metric at 1,023 after a subtraction. The
+  metrics of the ``test-pscl`` codewords pass 1,023 before the subtraction, but a
+  random search of up to 20,000 inputs on each of four short codes found surviving
+  paths at most 676 above the best one, so the saturation itself is not exercised.

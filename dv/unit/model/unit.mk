@@ -18,7 +18,7 @@ SFEC_MODEL_SO := $(abspath $(MODEL_BUILD)/libsfec_model.so)
 TESTS += test-model test-model-encode
 BUILDS += $(SFEC_MODEL_LIB) $(SFEC_MODEL_SO) $(MODEL_BUILD)/model_checks
 
-.PHONY: model-lib test-model test-model-encode bler
+.PHONY: model-lib test-model test-model-encode bler bler-polar
 
 model-lib: $(SFEC_MODEL_LIB) $(SFEC_MODEL_SO)
 
@@ -48,3 +48,7 @@ test-model-encode: $(SFEC_MODEL_SO)
 bler: $(SFEC_MODEL_SO)
 	SFEC_MODEL_SO=$(SFEC_MODEL_SO) $(PYTHON) $(MODEL_UNIT_DIR)/bler.py
 	SFEC_MODEL_SO=$(SFEC_MODEL_SO) $(PYTHON) $(MODEL_UNIT_DIR)/bler_polar.py
+
+# UCI curves alone; BLER_ARGS=--quick stops each point at 3,000 frames or 50 errors
+bler-polar: $(SFEC_MODEL_SO)
+	SFEC_MODEL_SO=$(SFEC_MODEL_SO) $(PYTHON) $(MODEL_UNIT_DIR)/bler_polar.py $(BLER_ARGS)
