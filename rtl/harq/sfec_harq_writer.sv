@@ -64,6 +64,7 @@ module sfec_harq_writer
   logic         [BufferCountWidth-1:0] unassigned_q;  // buffered beats not yet given to a burst
   logic                                complete;
   logic                                presented_q;
+  logic         [ QueueCountWidth-1:0] dropped_q;  // dropped bursts still in the taken queue
   logic                                drop;
   logic                                take;
   logic         [OutstandingWidth-1:0] outstanding_q;
@@ -193,7 +194,10 @@ module sfec_harq_writer
   assign complete = ({1'b0, unassigned_q} >= (BufferCountWidth + 1)'(burst_len) + 1'b1);
   assign burst_startable = burst_valid && complete && burst_open && queue_in_ready;
   assign drop = job_error[burst_job_q] && !presented_q;
-  assign harq_wr.aw_valid = rst_n && burst_startable && !drop &&
+  // A burst is not presented while a dropped burst waits ahead of it in the taken queue,
+  // because the DMA opens the W channel on AW and its beats would then wait behind the
+  // dropped ones.
+  assign harq_wr.aw_valid = rst_n && burst_startable && !drop && (dropped_q == '0) &&
       (outstanding_q != OutstandingWidth'(MaxWriteBursts));
   assign harq_wr.aw_addr = burst_addr;
   assign harq_wr.aw_len = burst_len;
@@ -269,6 +273,15 @@ module sfec_harq_writer
   assign harq_wr.w_last = head_last;
   assign buffer_pop = queue_valid && buffer_valid && (queue_head.drop || harq_wr.w_ready);
   assign queue_pop = buffer_pop && head_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dropped_q <= '0;
+    end else begin
+      dropped_q <= dropped_q + QueueCountWidth'(take && !aw_fire) -
+          QueueCountWidth'(queue_pop && queue_head.drop);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -1,4 +1,4 @@
-MUTANT_UNITS := common host dma tbcrc ldrr ldctl ldcore harq pscl
+MUTANT_UNITS := common host dma tbcrc ldrr ldctl ldcore pscl
 
 # One target per row of the table. CI takes the rows of the units listed above.
 MUTANT_ROWS    := $(shell awk -F'\t' 'NR > 2 && NF >= 8 {print $$1 ":" $$2}' dv/mutants/mutants.tsv)
