@@ -482,8 +482,9 @@ the run. A failed assertion or the testbench's cycle watchdog is a kill.
   number of any row whose line moved back into the table.
 - ``make mutant-<id>`` runs one row against its test alone, with a 30-minute limit. CI
   runs one such target per row of the units in ``MUTANT_UNITS``
-  (``dv/unit/mutants/unit.mk``) and relies on its own run of the same test on the
-  clean tree.
+  (``dv/unit/mutants/unit.mk``) whose test is a unit test, and relies on its own run
+  of the same test on the clean tree. Rows named with a top-level test need a
+  full-top build each and run only under ``make mutants``.
 - Every copy links the reference-model library of the main build instead of
   building its own.
 - A row whose waiver rests on eqy is proved first, against the unmodified tree. Once
@@ -814,8 +815,10 @@ What is not verified
   ``sfec_harq_chk``, ``sfec_dma_chk``, ``sfec_top_chk`` and the harness.
 - ``make formal`` and ``make coverage`` run outside CI.
 - Planted faults M32 and M33 in ``sfec_harq`` survive ``test-harq`` without a test or
-  a proof. M35 to M46 and M51 to M54 have not been run, because each needs a full
-  top-level build, and their units' shares are not in CI.
+  a proof, so the HARQ rows are not in CI. M35 to M38 (``sfec_ldenc``) and M42 survive
+  ``test-top-enc-mix``, M40 is caught, and M39 and M41 gave no verdict within 11
+  minutes under load. M43 to M46 and M51 to M54 have not been run. None of these rows
+  with a top-level test is in CI.
 - BLER curves run on the model outside CI.
 - There is no gate-level simulation target. ``make synth`` and ``make pnr`` run
   outside CI.
