@@ -154,8 +154,8 @@ Global registers
      - code blocks decoded by both engines
 
 An engine is busy in a cycle when it holds a block between the start of its first
-iteration and the end of its hard-decision read-out, cycles in which the read-out
-waits for room in the output buffer included.
+iteration and the end of its hard-decision read-out, except the cycles in which the
+read-out waits for room in the output buffer. A stalled engine is not busy.
 
 Ring registers
 ~~~~~~~~~~~~~~
@@ -755,19 +755,36 @@ Poisoning is decided when the job's last HARQ write is acknowledged. A job with
 ``harq_writeback`` poisons its region when it has received an error response on an
 LLR read, a HARQ read or a HARQ write, or when some of its blocks skipped their
 write-back. Blocks skip it once any error of the job is known as they pass the HARQ
-stage, so a payload write error of block 0 of a long TB can cause it. A job that
-writes back without combining and does neither of these clears the poison entries
-that lie wholly inside its region. An error that arrives after the decision (a
-payload write of a single-block job, say) fails the job with AXI_ERROR and changes
-no poison entry.
+stage, so a payload write error of block 0 of a long TB can cause it. This holds
+also when the job's first block is already aborted, so a write-back job that writes
+nothing still poisons its region. A job that writes back without combining and does
+neither of these is clean. An error that arrives after the decision (a payload write
+of a single-block job, say) fails the job with AXI_ERROR and changes no poison entry.
+Jobs that complete with INVALID_PARAM or HARQ_DEP change no poison entry.
+
+The poison table changes in ring order. The decision of a write-back job takes effect
+only after the decisions of every earlier write-back job of ring 0 whose region
+overlaps its own, so a job whose writes are acknowledged first never overtakes an
+older job on the same process. The combining check of a job sees the effects of
+every earlier overlapping write-back job and of no later one.
+
+A poisoning adds the job's region to the table. A clean job removes what its region
+covers:
+
+- an entry that lies wholly inside the region is dropped;
+- an entry that the region overlaps at its start or its end keeps only the part
+  outside the region;
+- an entry that holds the region strictly inside keeps both outer parts, the upper
+  one in a free entry of the table. Without a free entry the whole entry stays and
+  the sticky flag is set.
 
 A later job that combines from a region overlapping a poisoned one completes with
 HARQ_DEP. It reads and writes no HARQ data and writes no payload. The poison table
 holds 8 regions, one entry for each poisoning, without merging. When it is full and
 another region is poisoned, that region is not recorded, the sticky flag
 (``STATUS[4]``) is set and every combining job fails with HARQ_DEP until
-``HARQ_CTRL[0]`` is written. A clear in the same cycle as a new poisoning keeps the
-new region.
+``HARQ_CTRL[0]`` is written. ``HARQ_CTRL[0]`` empties the table and clears the flag.
+A decision that takes effect in the same cycle as the clear is applied after it.
 
 Rows and decoding
 ~~~~~~~~~~~~~~~~~
