@@ -1,33 +1,62 @@
 # COVERAGE
-# make coverage rebuilds every simulation model with line coverage in its own build folder,
-# runs the unit and top-level tests there and merges their points. Verilator's line points
-# include one for each branch of every if and case, so the figure counts lines and branches.
-COVERAGE_DIR  := $(abspath $(BUILD))/coverage
-COVERAGE_DATA := $(COVERAGE_DIR)/data
-COVERAGE_TESTS = $(filter-out test-model test-tables,$(TESTS))
-COVERAGE_MAKE  = BUILD=$(COVERAGE_DIR)/build COVERAGE_DIR=$(COVERAGE_DIR) SFEC_COVERAGE=1
+# COVERAGE=1 builds every simulation model with line and branch coverage in its normal build
+# folder. Each test target writes the points of all its runs to $(COVERAGE_DIR)/<target>.dat.
+COVERAGE     ?=
+COVERAGE_DIR := $(abspath $(BUILD))/coverage
+COVERAGE_ON  := $(filter 1,$(COVERAGE))
 
-# The cover points of the test plan are bound into the top-level build only
-ifneq ($(SFEC_COVERAGE),)
+# The cover points of the test plan, bound into the top-level build and the list decoder's own
+COVERAGE_PSCL_POINTS := $(abspath $(wildcard dv/coverage/sfec_cover_pscl_*.sv))
+COVERAGE_POINTS      := $(abspath $(wildcard dv/coverage/sfec_cover_*.sv))
+
+# Tests that simulate no RTL write no data
+COVERAGE_TESTS = $(filter-out test-model test-model-encode test-tables,$(TESTS))
+
+# The planted-fault runner strips MAKEFLAGS, so keeping COVERAGE out of the environment keeps
+# the mutant copies without coverage.
+unexport COVERAGE
+
+ifneq ($(COVERAGE_ON),)
 SIM_COVERAGE     := --coverage-line --coverage-user
-SIM_COVERAGE_RUN  = +verilator+coverage+file+$(COVERAGE_DATA)/$@.dat
-export SFEC_COVERAGE_DIR := $(COVERAGE_DATA)
-$(TOPTB_BIN): SIM_COVERAGE += $(abspath dv/coverage/sfec_cover.sv)
+SIM_COVERAGE_RUN  = +verilator+coverage+file+$(COVERAGE_DIR)/$@/run.dat
+$(TOPTB_BIN): COVERAGE_SOURCES = $(COVERAGE_POINTS)
+$(PSCL_BIN): COVERAGE_SOURCES = $(COVERAGE_PSCL_POINTS)
+$(TOPTB_BIN): $(COVERAGE_POINTS)
+$(PSCL_BIN): $(COVERAGE_PSCL_POINTS)
+$(COVERAGE_TESTS): export SFEC_COVERAGE_DIR = $(COVERAGE_DIR)/$@
+coverage_merge = set -- $(COVERAGE_DIR)/$@/*.dat; if [ $$\# -eq 1 ]; then mv $$1 $(COVERAGE_DIR)/$@.dat; \
+  else verilator_coverage --write $(COVERAGE_DIR)/$@.dat $$@; fi && rm -rf $(COVERAGE_DIR)/$@
+else
+coverage_merge = true
 endif
 
-.PHONY: coverage coverage-report
+# Models built by file targets rebuild when COVERAGE changes. The mode file is rewritten
+# only when it differs, so that parallel test runs leave it alone.
+COVERAGE_MODE   := $(BUILD)/coverage.mode
+COVERAGE_MODELS := $(TOPTB_BIN) $(HOST_BUILD)/obj/Vsfec_host_tb $(LDRR_BIN) $(PSCL_BIN) \
+                   $(LDCORE_BUILD)/lanes128/Vsfec_ldcore_tb $(LDCORE_BUILD)/lanes384/Vsfec_ldcore_tb
+$(shell mkdir -p $(BUILD) && { [ "`cat $(COVERAGE_MODE) 2>/dev/null`" = "on$(COVERAGE_ON)" ] || \
+  echo "on$(COVERAGE_ON)" > $(COVERAGE_MODE); })
+$(COVERAGE_MODELS): $(COVERAGE_MODE)
+
+# Each test starts from an empty folder of its own
+COVERAGE_CLEAR := $(addprefix coverage-clear-,$(COVERAGE_TESTS))
+ifneq ($(COVERAGE_ON),)
+$(foreach test,$(COVERAGE_TESTS),$(eval $(test): coverage-clear-$(test)))
+endif
+
+.PHONY: coverage coverage-check $(COVERAGE_CLEAR)
+
+$(COVERAGE_CLEAR): coverage-clear-%:
+	rm -rf $(COVERAGE_DIR)/$* $(COVERAGE_DIR)/$*.dat
+	mkdir -p $(COVERAGE_DIR)/$*
 
 coverage:
-	rm -rf $(COVERAGE_DATA)
-	mkdir -p $(COVERAGE_DATA)
-	$(MAKE) --no-print-directory $(COVERAGE_MAKE) prebuild
-	$(PYTHON) dv/scripts/run_tests.py --logs $(COVERAGE_DIR)/logs \
-	  --make-args "$(COVERAGE_MAKE)" $(COVERAGE_TESTS)
-	$(MAKE) --no-print-directory coverage-report
+	$(MAKE) --no-print-directory COVERAGE=1 prebuild
+	$(PYTHON) dv/scripts/run_tests.py --logs $(BUILD)/logs --make-args "COVERAGE=1" $(TESTS)
+	$(MAKE) --no-print-directory coverage-check
 
-coverage-report:
-	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DATA)/*.dat
-	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $(COVERAGE_DIR)/merged.dat \
-	  > $(COVERAGE_DIR)/annotate.log
-	$(PYTHON) dv/coverage/summary.py $(COVERAGE_DIR)/merged.dat --exclusions dv/coverage/exclusions.txt \
-	  --plan doc/verification.rst
+coverage-check:
+	$(PYTHON) dv/coverage/summary.py --folder $(COVERAGE_DIR) --tests "$(COVERAGE_TESTS)" \
+	  --exclusions dv/coverage/exclusions.txt --plan doc/verification.rst \
+	  --missed $(COVERAGE_DIR)/missed.txt

@@ -4,65 +4,124 @@ import fnmatch
 import pathlib
 import re
 
-parser = argparse.ArgumentParser(description="Line and branch coverage per unit from merged data")
-parser.add_argument("data")
+parser = argparse.ArgumentParser(description="Line and branch coverage per unit from the data of every test")
+parser.add_argument("--folder", required=True, help="folder that holds <target>.dat for every test")
+parser.add_argument("--tests", required=True, help="test targets that must have written data")
 parser.add_argument("--exclusions", required=True)
 parser.add_argument("--plan", required=True, help="document that lists the cover points")
 parser.add_argument("--target", type=float, default=90.0)
+parser.add_argument("--missed", help="file for the source points no test reached")
 args = parser.parse_args()
 
-exclusions = [line.split("\t") for line in pathlib.Path(args.exclusions).read_text().splitlines()
-              if line.strip()]
+folder = pathlib.Path(args.folder)
+exclusions = [line.split("\t", 1) for line in pathlib.Path(args.exclusions).read_text().splitlines()
+              if line.strip() and not line.startswith("#")]
+problems = []
 
-# A source point counts once however many instances carry it, and is hit if any instance hits it
-lines = collections.defaultdict(int)
+# DATA FILES
+tests = args.tests.split()
+missing = [test for test in tests if not (folder / f"{test}.dat").is_file()]
+if missing:
+    problems.append(f"no coverage data from {' '.join(missing)}")
+if not tests:
+    problems.append("no tests named")
+
+
+def source_lines(text):
+    for part in text.split(","):
+        first, _, last = part.partition("-")
+        yield from range(int(first), int(last or first) + 1)
+
+
+# MERGE
+# A source point counts once however many instances carry it, and is hit if any instance
+# in any test hits it. A line is hit if any line point that spans it is hit.
+lines = collections.defaultdict(bool)
+branches = collections.defaultdict(bool)
 covers = collections.defaultdict(int)
-for text in pathlib.Path(args.data).read_text().splitlines():
-    match = re.match(r"C '(.*)' (\d+)$", text)
-    if not match:
+for test in tests:
+    path = folder / f"{test}.dat"
+    if not path.is_file():
         continue
-    fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
-    count = int(match.group(2))
-    if fields.get("page", "").startswith("v_user"):
-        name = fields.get("o", "")
-        covers[name] = max(covers[name], count)
-        continue
-    key = (fields["f"], int(fields["l"]), fields.get("n", ""), fields.get("o", ""))
-    lines[key] = max(lines[key], count)
+    for text in path.read_text().splitlines():
+        if text.startswith("#"):
+            continue
+        match = re.match(r"C '(.*)' (\d+)$", text)
+        if not match:
+            problems.append(f"{path.name}: unparsed line {text[:60]!r}")
+            break
+        fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
+        count = int(match.group(2))
+        kind = fields.get("t", "")
+        source = re.sub(r"^.*?(?=(rtl|dv)/)", "", fields.get("f", ""))
+        if kind == "user":
+            covers[fields.get("o", "")] += count
+        elif kind == "line":
+            for line in source_lines(fields.get("S", fields["l"])):
+                lines[(source, line)] |= count > 0
+        elif kind == "branch":
+            branches[(source, int(fields["l"]), fields.get("n", ""), fields.get("o", ""))] |= count > 0
+        else:
+            problems.append(f"{path.name}: point of unknown type {kind!r}")
+            break
 
-units = collections.defaultdict(lambda: [0, 0])
+# FIGURES PER UNIT
+def reason_for(source):
+    return next((reason for pattern, reason in exclusions if fnmatch.fnmatch(source, pattern)), None)
+
+
+units = collections.defaultdict(lambda: [0, 0, 0, 0])
 excluded = collections.Counter()
-for (path, _line, _column, _kind), count in lines.items():
-    path = re.sub(r"^.*?(?=(rtl|dv)/)", "", path)
-    reason = next((reason for pattern, reason in exclusions if fnmatch.fnmatch(path, pattern)), None)
-    if reason:
-        excluded[reason] += 1
-        continue
-    unit = path.split("/")[1] if path.startswith("rtl/") else path
-    units[unit][0] += count > 0
-    units[unit][1] += 1
+missed = []
+for column, points in ((0, lines), (2, branches)):
+    for key, hit in points.items():
+        reason = reason_for(key[0])
+        if reason:
+            excluded[reason] += 1
+            continue
+        unit = key[0].split("/")[1] if key[0].startswith("rtl/") else key[0]
+        units[unit][column] += hit
+        units[unit][column + 1] += 1
+        if not hit:
+            missed.append(("line" if column == 0 else "branch", *key))
 
-print(f"{'unit':<12} {'points':>8} {'hit':>8} {'coverage':>9}")
-for unit, (hit, total) in sorted(units.items()):
-    print(f"{unit:<12} {total:>8} {hit:>8} {100.0 * hit / total:>8.1f}%")
-hit = sum(value[0] for value in units.values())
-total = sum(value[1] for value in units.values())
-figure = 100.0 * hit / total if total else 0.0
-print(f"{'total':<12} {total:>8} {hit:>8} {figure:>8.1f}%  (target {args.target:.0f}%)")
-for reason, count in excluded.items():
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 0.0
+
+
+print(f"{'unit':<8} {'lines':>7} {'hit':>7} {'%':>6}  {'branches':>8} {'hit':>7} {'%':>6}")
+for unit, (line_hit, line_total, branch_hit, branch_total) in sorted(units.items()):
+    print(f"{unit:<8} {line_total:>7} {line_hit:>7} {percent(line_hit, line_total):>6.1f}  "
+          f"{branch_total:>8} {branch_hit:>7} {percent(branch_hit, branch_total):>6.1f}")
+line_hit, line_total, branch_hit, branch_total = (sum(value[i] for value in units.values()) for i in range(4))
+line_figure = percent(line_hit, line_total)
+branch_figure = percent(branch_hit, branch_total)
+print(f"{'total':<8} {line_total:>7} {line_hit:>7} {line_figure:>6.1f}  "
+      f"{branch_total:>8} {branch_hit:>7} {branch_figure:>6.1f}  (target {args.target:.0f}% of each)")
+for reason, count in sorted(excluded.items()):
     print(f"excluded: {count} points, {reason}")
+if args.missed:
+    pathlib.Path(args.missed).write_text("".join(" ".join(str(item) for item in point) + "\n"
+                                                 for point in sorted(missed)))
+
+if line_figure < args.target:
+    problems.append(f"lines at {line_figure:.1f}%")
+if branch_figure < args.target:
+    problems.append(f"branches at {branch_figure:.1f}%")
 
 # COVER POINTS
 planned = sorted(set(re.findall(r"``(c_\w+)``", pathlib.Path(args.plan).read_text())))
-missed = []
+if not planned:
+    problems.append("no cover points in the plan")
 for name in planned:
-    count = next((value for key, value in covers.items() if key.endswith(name)), None)
-    print(f"cover {name}: {'not in the build' if count is None else count}")
+    count = sum(value for key, value in covers.items() if key == name or key.endswith("." + name))
+    present = any(key == name or key.endswith("." + name) for key in covers)
+    print(f"cover {name}: {count if present else 'not in the build'}")
     if not count:
-        missed.append(name)
+        problems.append(f"cover point {name} missed")
 
-if figure < args.target or missed or not planned:
-    print(f"coverage below target: {figure:.1f}% of lines and branches"
-          + (f", cover points missed: {' '.join(missed)}" if missed else "")
-          + ("" if planned else ", no cover points in the plan"))
+if problems:
+    print("coverage check failed: " + "; ".join(problems))
     raise SystemExit(1)
+print("coverage check passed")

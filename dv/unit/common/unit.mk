@@ -13,3 +13,4 @@ test-common:
 		|| (cat $(COMMON_BUILD)/build.log; exit 1)
 	$(COMMON_BUILD)/obj/Vtb_common +verilator+rand+reset+2 +verilator+seed+1 $(SIM_COVERAGE_RUN) \
 		+vectors=$(COMMON_BUILD)/crc_vectors.txt
+	$(coverage_merge)

@@ -24,3 +24,4 @@ test-dma:
 	fi
 	grep -q "Assertion failed.*HARQ read" $(DMA_BUILD)/probe.log || (tail -5 $(DMA_BUILD)/probe.log; exit 1)
 	@echo "overlap probe stopped by the HARQ read-after-write assertion"
+	$(coverage_merge)

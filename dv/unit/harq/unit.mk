@@ -11,3 +11,4 @@ test-harq:
 		dv/unit/harq/tb_harq.sv > $(HARQ_BUILD)/build.log 2>&1 \
 		|| (cat $(HARQ_BUILD)/build.log; exit 1)
 	$(HARQ_BUILD)/obj/Vtb_harq +verilator+rand+reset+2 +verilator+seed+1 $(SIM_COVERAGE_RUN)
+	$(coverage_merge)

@@ -17,3 +17,4 @@ test-host: $(HOST_BUILD)/obj/Vsfec_host_tb
 			> $(HOST_BUILD)/run_$$seed.log 2>&1 || { tail -30 $(HOST_BUILD)/run_$$seed.log; exit 1; }; \
 		tail -1 $(HOST_BUILD)/run_$$seed.log; \
 	done
+	$(coverage_merge)

@@ -41,3 +41,4 @@ test-ldcore: $(LDCORE_BUILD)/lanes128/Vsfec_ldcore_tb \
 	  --gap=0.1 --stall=0.2 --seed=5
 	$(LDCORE_BUILD)/lanes384/Vsfec_ldcore_tb $(LDCORE_RUN) --cases=$(LDCORE_BUILD)/throughput.cases \
 	  --measure --seed=9
+	$(coverage_merge)

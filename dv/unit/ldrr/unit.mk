@@ -28,3 +28,4 @@ test-ldrr: $(LDRR_BIN)
 		$(LDRR_BIN) +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
 			$(LDRR_BUILD)/cases.txt || exit 1; \
 	done
+	$(coverage_merge)

@@ -46,6 +46,18 @@ def codeword(name, a, e, snr_db=None, flags="", shape=None):
     lines.append("L " + "".join(f"{int(x) & 0xFF:02x}" for x in lam))
 
 
+# The all-zero codeword, firm on the first E positions of the mother code and barely seen
+# past them. A path that flips an early information bit falls more than 1,023 behind the
+# best one before the list is full, so its metric saturates after the subtraction.
+def strong_prefix(name, a, e):
+    k = a + (6 if a <= 19 else 11)
+    kind, _ = model.polar_construct_uci(a, k, e)
+    lam = np.where(np.arange(len(kind)) < e, 31, 1)
+    lines.append(f"C {name} {len(kind).bit_length() - 1} {k} {int(k - a == 11)} 0 saturate")
+    lines.append("K " + "".join(str(x) for x in kind))
+    lines.append("L " + "".join(f"{int(x) & 0xFF:02x}" for x in lam))
+
+
 # EVERY N, WITH AND WITHOUT PC BITS, HIGH AND LOW SNR
 for a, e in ((12, 24), (12, 40), (19, 60), (19, 100), (12, 150), (19, 214), (19, 215), (12, 300), (12, 700),
              (20, 31), (20, 64), (40, 100), (60, 128), (100, 200), (100, 400), (200, 400), (150, 512),
@@ -53,13 +65,14 @@ for a, e in ((12, 24), (12, 40), (19, 60), (19, 100), (12, 150), (19, 214), (19,
     codeword(f"a{a}_e{e}_high", a, e, snr_db=2.0)
     codeword(f"a{a}_e{e}_low", a, e, snr_db=-1.0 if e < 3 * a else -5.0)
 
-# SORTER TIES, ALL-ZERO INPUT, METRICS THAT WOULD PASS 1,023
+# SORTER TIES, ALL-ZERO INPUT, METRICS PAST 1,023 BEFORE AND AFTER THE SUBTRACTION
 codeword("ties_pc", 19, 120, shape="ties")
 codeword("ties_rate1", 80, 128, shape="ties")
 codeword("ties_n1024", 300, 1000, shape="ties")
 codeword("zero_input", 40, 100, shape="zero")
 codeword("big_metric", 300, 1000, flags="big", shape="random")
 codeword("big_metric_flips", 300, 1000, flags="big", shape="flips")
+strong_prefix("saturated_metric", 40, 100)
 
 # RANDOM CODES
 for index in range(40):

@@ -13,6 +13,7 @@
 
 #include "Vtb_pscl.h"
 #include "sfec_model.h"
+#include "../../coverage/sfec_coverage.h"
 #include "verilated.h"
 
 namespace {
@@ -31,6 +32,7 @@ struct Codeword {
   bool has_pc = false;
   bool big = false;
   bool target = false;
+  bool saturate = false;  // a survivor's metric must reach 1,023 after a subtraction
   std::vector<uint8_t> kind;
   std::vector<int8_t> lambda;
   sfec::PolarDecodeResult expect;
@@ -292,6 +294,7 @@ int main(int argc, char** argv) {
       cw.has_pc = words[5] == "1";
       cw.big = words[6] == "big";
       cw.target = words[6] == "target";
+      cw.saturate = words[6] == "saturate";
       list.push_back(cw);
     } else if (words[0] == "K" && words.size() == 2) {
       for (char c : words[1]) list.back().kind.push_back(static_cast<uint8_t>(c - '0'));
@@ -328,6 +331,9 @@ int main(int argc, char** argv) {
                   cw.name.c_str(), static_cast<unsigned long long>(cw.subtracted),
                   static_cast<unsigned long long>(cw.saturated));
     }
+    if (cw.saturate && cw.saturated == 0) {
+      fail("%s: no path metric of the model reaches 1,023 after a subtraction", cw.name.c_str());
+    }
     if (cw.big && cw.subtracted <= 1023) {
       fail("%s: the chosen path's metric without subtraction is only %llu", cw.name.c_str(),
            static_cast<unsigned long long>(cw.subtracted));
@@ -360,6 +366,7 @@ int main(int argc, char** argv) {
   }
 
   top->final();
+  sfec_write_coverage(context.get());
   std::printf("pscl seed %llu: %zu codewords out, %llu cycles\n", static_cast<unsigned long long>(seed),
               bench.latencies.size(), static_cast<unsigned long long>(bench.cycle));
   if (failures) {

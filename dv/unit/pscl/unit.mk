@@ -18,8 +18,8 @@ BUILDS += $(PSCL_BIN)
 
 $(PSCL_BIN): $(PSCL_DEPENDS)
 	mkdir -p $(PSCL_BUILD)
-	$(VERILATOR) $(PSCL_VERILATOR_FLAGS) --Mdir $(PSCL_BUILD)/obj --top-module tb_pscl \
-		$(PSCL_SOURCES) > $(PSCL_BUILD)/build.log 2>&1 || (tail -40 $(PSCL_BUILD)/build.log; exit 1)
+	$(VERILATOR) $(PSCL_VERILATOR_FLAGS) $(SIM_COVERAGE) --Mdir $(PSCL_BUILD)/obj --top-module tb_pscl \
+		$(PSCL_SOURCES) $(COVERAGE_SOURCES) > $(PSCL_BUILD)/build.log 2>&1 || (tail -40 $(PSCL_BUILD)/build.log; exit 1)
 
 $(PSCL_CASES): dv/unit/pscl/cases.py $(SFEC_MODEL_SO)
 	mkdir -p $(PSCL_BUILD)
@@ -31,3 +31,4 @@ test-pscl: $(PSCL_BIN) $(PSCL_CASES)
 	$(PSCL_BIN) $(PSCL_RUN) +verilator+seed+12 --cases=$(PSCL_CASES) --seed=12 --gap=0.1 --stall=0.5 \
 		--reset-at=30011
 	$(PSCL_BIN) $(PSCL_RUN) +verilator+seed+13 --cases=$(PSCL_CASES) --seed=13 --measure
+	$(coverage_merge)
