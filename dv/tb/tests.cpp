@@ -2,6 +2,7 @@
 #include <cstring>
 
 #include "env.h"
+#include "cover.h"
 #include "encode.h"
 #include "polar.h"
 #include "sfec_regs.h"
@@ -809,6 +810,8 @@ const std::vector<Entry> kTests = {
     {"penc-err-write", test_encode_err_write, 600000},
     {"penc-reset-mid", test_encode_reset, 1500000},
     {"penc-mix", test_encode_mix, 2000000},
+    {"cpl-window", test_cpl_window, 1500000},
+    {"dr1-all-slots", test_all_slots, 3000000},
 };
 
 }  // namespace

@@ -21,7 +21,8 @@ TOPTB_LIST := \
   enc-multi:307 enc-c152:308 enc-bg2-short:309 enc-crc16:310 enc-invalid:311 enc-err-read:312 \
   enc-err-write:313 enc-reset-mid:314 enc-mix:315 enc-loop:316 enc-cycles:317 \
   penc-a:331 penc-al:332 penc-pbch:333 penc-rnti:334 penc-e:335 penc-invalid:336 \
-  penc-err-write:337 penc-reset-mid:338 penc-mix:339
+  penc-err-write:337 penc-reset-mid:338 penc-mix:339 \
+  cpl-window:146 dr1-all-slots:147
 
 TOPTB_NAMES   := $(foreach t,$(TOPTB_LIST),$(firstword $(subst :, ,$(t))))
 TOPTB_TARGETS := $(addprefix test-top-,$(TOPTB_NAMES))
@@ -41,7 +42,7 @@ $(TOPTB_BIN): $(SIM_FILES) $(TOPTB_DEPS) $(SFEC_MODEL_LIB)
 	$(VERILATOR) $(SIM_COVERAGE) --cc --exe --build -j 4 --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
 	  --top-module $(TOP) -Mdir $(TOPTB_DIR)/obj -o Vsfec_top \
 	  -CFLAGS "-O2 -std=c++17 -I$(abspath dv/tb) -I$(SFEC_MODEL_INC) -I$(abspath include)" \
-	  rtl/lint.vlt $(SIM_FILES) $(abspath $(TOPTB_SRCS)) $(SFEC_MODEL_LIB) > $(TOPTB_DIR)/build.log 2>&1 \
+	  rtl/lint.vlt $(SIM_FILES) $(COVERAGE_SOURCES) $(abspath $(TOPTB_SRCS)) $(SFEC_MODEL_LIB) > $(TOPTB_DIR)/build.log 2>&1 \
 	  || (tail -40 $(TOPTB_DIR)/build.log; false)
 endif
 
@@ -55,5 +56,6 @@ $(TOPTB_TARGETS): test-top-%: $(TOPTB_BIN)
 	  $(PYTHON) $$gen $$case $$out || exit 1; fi
 	$(TOPTB_BIN) +test=$* +cases=$(TOPTB_DIR)/$* +seed=$(call toptb_seed,$*) \
 	  +verilator+rand+reset+2 +verilator+seed+$(call toptb_seed,$*)
+	$(coverage_merge)
 
 throughput: test-top-throughput
