@@ -388,10 +388,11 @@ Unit testbenches
    * - ``test-pscl``
      - ``sfec_pscl`` in a C++ harness, codewords from ``dv/unit/pscl/cases.py``
      - every output bit, ``out_last`` and the summary fields against the model's list
-       decoder for 88 codewords: every N from 32 to 1,024, with and without PC bits, all
+       decoder for 89 codewords: every N from 32 to 1,024, with and without PC bits, all
        three rate-matching modes, high and low SNR, equal-magnitude inputs for sorter
-       ties, all-zero inputs, 40 random codes, and two codewords whose best metric passes
-       1,023 before the subtraction. Random gaps and stalls on both streams, two seeds,
+       ties, all-zero inputs, 40 random codes, two codewords whose best metric passes
+       1,023 before the subtraction, and one (strong inputs on the first E positions,
+       weak past them) in which a surviving path saturates at 1,023 after it. Random gaps and stalls on both streams, two seeds,
        one with a reset in mid-decode after which the lost codewords are sent again,
        ``in_ready`` and ``out_valid`` low in reset. A third run sends the N = 1,024,
        A = 300, E = 1,000 codeword alone and fails above 4,096 cycles from the first
@@ -552,22 +553,40 @@ undecided proof and a time-out all fail the target.
 Coverage
 --------
 
-``make coverage`` rebuilds every simulation model with Verilator's line coverage in
-``$(BUILD)/coverage``, runs every unit and top-level test there (not ``test-model``
-and ``test-tables``, which simulate no RTL) and merges the points with
-``verilator_coverage``. Verilator places a line point in every branch of every ``if``
-and ``case``, so the figure counts lines and branches together. A source point counts
-once, however many instances carry it, and is hit if any instance runs it.
-``dv/coverage/summary.py`` prints the figure per unit and in total, and the target
-fails below 90% or with a cover point of the plan missed. The exclusions, each with
-its reason, are in ``dv/coverage/exclusions.txt``:
+Coverage rides on the normal test runs. With ``COVERAGE=1`` on the make command line,
+every simulation model builds with Verilator's line and branch coverage in its usual
+build folder, and each test target writes the points of all its runs to
+``$(BUILD)/coverage/<target>.dat``. The models built as file targets rebuild when
+``COVERAGE`` changes. ``make coverage-check`` merges the data and fails when lines or
+branches are below 90% of the design, when a cover point of the plan is missed, or when
+a test that simulates RTL left no data file. ``make coverage`` runs every test with
+``COVERAGE=1`` and then ``coverage-check``. Planted-fault copies always build without
+coverage.
+
+``dv/coverage/summary.py`` counts a source point once however many instances carry it,
+and a point is hit if any instance in any test runs it. A source line is hit when a
+line point that spans it is hit. Branches are Verilator's branch points, the taken and
+the untaken side of every ``if``, and each ``case`` item has a line point. The script prints both figures per
+unit and in total and lists the points no test reached in
+``$(BUILD)/coverage/missed.txt``.
+
+We exclude whole groups only, each with its reason in ``dv/coverage/exclusions.txt``:
 
 - the bound checkers, which are verification code,
 - the simulation models of the ASAP7 memory macros,
 - testbench and cover-point code under ``dv``.
 
-The cover points of the test plan are bound into the top-level build from
-``dv/coverage/sfec_cover.sv``:
+No line of design logic is excluded because no test reaches it. The constant
+functions that choose a memory macro in ``sfec_ram_1p`` and ``sfec_ram_1r1w`` run during
+elaboration only, so their line points are never hit in simulation. They stay in the
+figure as missed lines. ``test-model``, ``test-model-encode`` and ``test-tables``
+simulate no RTL and write no data.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are bound into the top-level build from ``dv/coverage``. Those of the
+list decoder are also bound into the ``test-pscl`` build.
 
 .. list-table::
    :header-rows: 1
@@ -592,6 +611,39 @@ The cover points of the test plan are bound into the top-level build from
      - the engine starts a group of two packed blocks
    * - ``c_pack_four``
      - the engine starts a group of four packed blocks
+   * - ``c_polar_repeat``, ``c_polar_puncture``, ``c_polar_shorten``
+     - a polar code is built with repetition, puncturing or shortening
+   * - ``c_polar_pc_weighted``, ``c_polar_pc_unweighted``
+     - a code with PC bits is built with E − K + 3 above 192 (one PC bit on the
+       minimum-weight row) and at or below it
+   * - ``c_uci_two_segments``
+     - a valid polar decode job is split into two segments
+   * - ``c_pscl_rate0``, ``c_pscl_rate1``
+     - the list decoder updates its paths at a rate-0 node or a rate-1 step
+   * - ``c_pscl_sort_tie``
+     - after a fork, the last survivor and the first dropped candidate have equal
+       metrics, so the candidate number decides
+   * - ``c_pscl_metric_saturated``
+     - a surviving path is more than 1,023 above the best one after the subtraction
+   * - ``c_enc_qm1``, ``c_enc_qm2``, ``c_enc_qm4``, ``c_enc_qm6``, ``c_enc_qm8``
+     - the LDPC encoder takes a block at Qm of 1, 2, 4, 6 and 8
+   * - ``c_enc_limited_ncb``
+     - the LDPC encoder takes a block with Ncb below N
+   * - ``c_enc_multi_block``
+     - the LDPC encoder takes the first block of a TB with C > 1
+   * - ``c_enc_crc16``
+     - an LDPC encode TB is taken with CRC16
+   * - ``c_penc_al1``, ``c_penc_al2``, ``c_penc_al4``, ``c_penc_al8``, ``c_penc_al16``
+     - a DCI is encoded with E = 108·AL for AL of 1, 2, 4, 8 and 16
+   * - ``c_penc_pbch``
+     - a PBCH payload is encoded
+
+``c_cpl_window_full`` is reached by ``test-top-cpl-window`` and
+``c_dma_slots_exhausted`` by ``test-top-dr1-all-slots``. Both tests also count the
+condition on the bus themselves, so they fail without a coverage build when their
+stimulus falls short. ``c_pscl_metric_saturated`` is reached by the
+``saturated_metric`` codeword of ``test-pscl``, which the testbench requires to hold a
+model metric at 1,023 and checks bit for bit like every other codeword.
 
 Test targets
 ------------
@@ -775,6 +827,13 @@ Test targets
      - resets among polar and LDPC encode jobs
    * - ``test-top-penc-mix``
      - polar encode jobs among LDPC decode and encode jobs, 200-cycle read latency
+   * - ``test-top-cpl-window``
+     - 120 invalid descriptors on rings 1 to 3 with B responses held 2,500 to 3,000
+       cycles. It fails unless one ring has 16 completion writes open on the bus.
+   * - ``test-top-dr1-all-slots``
+     - combining retransmissions, LDPC encode TBs and polar decodes at once, with
+       invalid polar encode jobs on a ring of four entries and 1,500-cycle read latency.
+       It fails unless 32 read bursts are outstanding at once.
    * - ``test-pscl``
      - ``sfec_pscl`` alone, with the cycle target of the N = 1,024 codeword
    * - ``test-top-pdec-modes``
@@ -856,7 +915,3 @@ What is not verified
   is set for them.
 - Codes with PC bits (A ≤ 19) have N of at most 256, so PC bits are tested at N = 32 to
   256 only.
-- No list-decoder stimulus holds a path metric at 1,023 after a subtraction. The
-  metrics of the ``test-pscl`` codewords pass 1,023 before the subtraction, but a
-  random search of up to 20,000 inputs on each of four short codes found surviving
-  paths at most 676 above the best one, so the saturation itself is not exercised.
