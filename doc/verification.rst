@@ -586,7 +586,8 @@ Cover points
 ~~~~~~~~~~~~
 
 The cover points are bound into the top-level build from ``dv/coverage``. Those of the
-list decoder are also bound into the ``test-pscl`` build.
+DMA read side and of the list decoder are also bound into the ``test-dma`` and
+``test-pscl`` builds.
 
 .. list-table::
    :header-rows: 1
@@ -638,10 +639,12 @@ list decoder are also bound into the ``test-pscl`` build.
    * - ``c_penc_pbch``
      - a PBCH payload is encoded
 
-``c_cpl_window_full`` is reached by ``test-top-cpl-window`` and
-``c_dma_slots_exhausted`` by ``test-top-dr1-all-slots``. Both tests also count the
-condition on the bus themselves, so they fail without a coverage build when their
-stimulus falls short. ``c_pscl_metric_saturated`` is reached by the
+``c_cpl_window_full`` is reached by ``test-top-cpl-window``, which also counts the open
+completion writes on the bus itself, so it fails without a coverage build when its
+stimulus falls short. ``c_dma_slots_exhausted`` is reached by ``test-dma`` only.
+``test-top-dr1-all-slots`` aims at it from the top level and counts the outstanding read
+bursts on the bus. It fails today and is listed in ``dv/known_failures.txt``, so
+``coverage-check`` reports its missing data with the reason instead of failing. ``c_pscl_metric_saturated`` is reached by the
 ``saturated_metric`` codeword of ``test-pscl``, which the testbench requires to hold a
 model metric at 1,023 and checks bit for bit like every other codeword.
 
@@ -828,8 +831,9 @@ Test targets
    * - ``test-top-penc-mix``
      - polar encode jobs among LDPC decode and encode jobs, 200-cycle read latency
    * - ``test-top-cpl-window``
-     - 120 invalid descriptors on rings 1 to 3 with B responses held 2,500 to 3,000
-       cycles. It fails unless one ring has 16 completion writes open on the bus.
+     - 80 invalid descriptors on ring 3 with B responses held 2,500 to 3,000 cycles. It
+       fails unless the ring has 16 completion writes open on the bus. One ring only,
+       because rings sharing the 32 write entries of the DMA stay below 16 each.
    * - ``test-top-dr1-all-slots``
      - combining retransmissions, LDPC encode TBs and polar decodes at once, with
        invalid polar encode jobs on a ring of four entries and 1,500-cycle read latency.

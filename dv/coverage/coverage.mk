@@ -5,9 +5,11 @@ COVERAGE     ?=
 COVERAGE_DIR := $(abspath $(BUILD))/coverage
 COVERAGE_ON  := $(filter 1,$(COVERAGE))
 
-# The cover points of the test plan, bound into the top-level build and the list decoder's own
+# The cover points of the test plan, bound into the top-level build and into the DMA's and
+# the list decoder's own
+COVERAGE_DMA_POINTS  := $(abspath dv/coverage/sfec_cover_dma_read.sv dv/coverage/sfec_cover_dma_unit.sv)
 COVERAGE_PSCL_POINTS := $(abspath $(wildcard dv/coverage/sfec_cover_pscl_*.sv))
-COVERAGE_POINTS      := $(abspath $(wildcard dv/coverage/sfec_cover_*.sv))
+COVERAGE_POINTS      := $(abspath $(filter-out %_unit.sv,$(wildcard dv/coverage/sfec_cover_*.sv)))
 
 # Tests that simulate no RTL write no data
 COVERAGE_TESTS = $(filter-out test-model test-model-encode test-tables,$(TESTS))
@@ -21,6 +23,7 @@ SIM_COVERAGE     := --coverage-line --coverage-user
 SIM_COVERAGE_RUN  = +verilator+coverage+file+$(COVERAGE_DIR)/$@/run.dat
 $(TOPTB_BIN): COVERAGE_SOURCES = $(COVERAGE_POINTS)
 $(PSCL_BIN): COVERAGE_SOURCES = $(COVERAGE_PSCL_POINTS)
+test-dma: COVERAGE_SOURCES = $(COVERAGE_DMA_POINTS)
 $(TOPTB_BIN): $(COVERAGE_POINTS)
 $(PSCL_BIN): $(COVERAGE_PSCL_POINTS)
 $(COVERAGE_TESTS): export SFEC_COVERAGE_DIR = $(COVERAGE_DIR)/$@

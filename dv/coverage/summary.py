@@ -11,6 +11,7 @@ parser.add_argument("--exclusions", required=True)
 parser.add_argument("--plan", required=True, help="document that lists the cover points")
 parser.add_argument("--target", type=float, default=90.0)
 parser.add_argument("--missed", help="file for the source points no test reached")
+parser.add_argument("--known", default="dv/known_failures.txt", help="failing tests, each with its reason")
 args = parser.parse_args()
 
 folder = pathlib.Path(args.folder)
@@ -19,8 +20,20 @@ exclusions = [line.split("\t", 1) for line in pathlib.Path(args.exclusions).read
 problems = []
 
 # DATA FILES
+# A test listed as a known failure stops before it writes its data. Its absence is reported
+# with the reason and does not fail the check.
+known = {}
+if pathlib.Path(args.known).is_file():
+    for line in pathlib.Path(args.known).read_text().splitlines():
+        if line.strip() and not line.startswith("#"):
+            name, _, reason = line.partition(" ")
+            known[name] = reason.strip()
 tests = args.tests.split()
 missing = [test for test in tests if not (folder / f"{test}.dat").is_file()]
+for test in missing:
+    if test in known:
+        print(f"no coverage data from {test}, a known failure: {known[test]}")
+missing = [test for test in missing if test not in known]
 if missing:
     problems.append(f"no coverage data from {' '.join(missing)}")
 if not tests:

@@ -20,9 +20,14 @@ class BusPeaks : public Agent {
   void sample() override {
     auto* top = sim_.top.get();
     if (sim_.in_reset) return;
-    if (top->m_axi_arvalid && top->m_axi_arready) reads_++;
-    if (top->m_axi_rvalid && top->m_axi_rready && top->m_axi_rlast) reads_--;
-    read_peak = std::max(read_peak, reads_);
+    if (top->m_axi_arvalid && top->m_axi_arready) reads_by_id_[top->m_axi_arid & 7]++;
+    if (top->m_axi_rvalid && top->m_axi_rready && top->m_axi_rlast) reads_by_id_[top->m_axi_rid & 7]--;
+    size_t reads = 0;
+    for (size_t count : reads_by_id_) reads += count;
+    if (reads > read_peak) {
+      read_peak = reads;
+      peak_by_id = reads_by_id_;
+    }
 
     if (top->m_axi_awvalid && top->m_axi_awready && top->m_axi_awid == 0) {
       int ring = -1;
@@ -39,17 +44,18 @@ class BusPeaks : public Agent {
   }
 
   void reset() override {
-    reads_ = 0;
+    reads_by_id_.fill(0);
     completions_.clear();
   }
 
   size_t read_peak = 0;
+  std::array<size_t, 8> peak_by_id{};  // read bursts of each client at the peak
   size_t completion_peak = 0;
 
  private:
   Sim& sim_;
   std::array<Range, 4> rings_;
-  size_t reads_ = 0;
+  std::array<size_t, 8> reads_by_id_{};
   std::deque<int> completions_;
 };
 
@@ -63,7 +69,8 @@ std::array<Range, 4> completion_rings(Env& env) {
 
 // COMPLETION WINDOW
 // Invalid descriptors complete within cycles of their fetch, so with B responses held for
-// thousands of cycles every ring runs into its window of 16 open completion writes.
+// thousands of cycles the ring runs into its window of 16 open completion writes. One ring
+// only, because rings sharing the 32 write entries of the DMA stay below 16 each.
 void test_cpl_window(Env& env) {
   env.boot();
   env.setup_rings(6);
@@ -74,7 +81,7 @@ void test_cpl_window(Env& env) {
   env.sim.add(&peaks);
 
   std::vector<Job*> list;
-  for (int i = 0; i < 120; i++) list.push_back(&env.add_invalid(1 + i % 3, uint16_t(0x7000 + i)));
+  for (int i = 0; i < 80; i++) list.push_back(&env.add_invalid(3, uint16_t(0x7000 + i)));
   env.run_jobs(list, env.sim.watchdog);
 
   env.sim.note("at most %zu completion writes of one ring awaited B", peaks.completion_peak);
@@ -113,7 +120,9 @@ void test_all_slots(Env& env) {
   }
   env.run_jobs(list, env.sim.watchdog);
 
-  env.sim.note("at most %zu read bursts were outstanding", peaks.read_peak);
+  const auto& by_id = peaks.peak_by_id;
+  env.sim.note("at most %zu read bursts were outstanding, %zu, %zu, %zu, %zu and %zu of them for IDs 0 to 4",
+               peaks.read_peak, by_id[0], by_id[1], by_id[2], by_id[3], by_id[4]);
   if (peaks.read_peak < kReadSlots)
     env.sim.fail("at most %zu read bursts were outstanding, below the %zu read slots", peaks.read_peak, kReadSlots);
   env.finish();

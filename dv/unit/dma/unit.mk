@@ -14,7 +14,7 @@ test-dma:
 	verilator $(DMA_VERILATOR_FLAGS) $(SIM_COVERAGE) --Mdir $(DMA_BUILD)/obj --top-module sfec_dma_tb \
 		rtl/pkg/sfec_pkg.sv -f rtl/common/common.f -f rtl/common/common_sim.f \
 		rtl/intf/sfec_axi_if.sv rtl/intf/sfec_dma_rd_if.sv rtl/intf/sfec_dma_wr_if.sv \
-		-f rtl/dma/dma.f dv/unit/dma/sfec_dma_tb.sv dv/unit/dma/tb_dma.cpp \
+		-f rtl/dma/dma.f dv/unit/dma/sfec_dma_tb.sv dv/unit/dma/tb_dma.cpp $(COVERAGE_SOURCES) \
 		> $(DMA_BUILD)/build.log 2>&1 || (cat $(DMA_BUILD)/build.log; exit 1)
 	for seed in $(DMA_SEEDS); do \
 		$(DMA_RUN) +verilator+seed+$$seed +seed=$$seed || exit 1; \
