@@ -38,9 +38,12 @@ endif
 COVERAGE_MODE   := $(BUILD)/coverage.mode
 COVERAGE_MODELS := $(TOPTB_BIN) $(HOST_BUILD)/obj/Vsfec_host_tb $(LDRR_BIN) $(PSCL_BIN) \
                    $(LDCORE_BUILD)/lanes128/Vsfec_ldcore_tb $(LDCORE_BUILD)/lanes384/Vsfec_ldcore_tb
-$(shell mkdir -p $(BUILD) && { [ "`cat $(COVERAGE_MODE) 2>/dev/null`" = "on$(COVERAGE_ON)" ] || \
-  echo "on$(COVERAGE_ON)" > $(COVERAGE_MODE); })
 $(COVERAGE_MODELS): $(COVERAGE_MODE)
+
+$(COVERAGE_MODE): FORCE
+	@mkdir -p $(dir $@)
+	@[ "`cat $@ 2>/dev/null`" = "$(if $(COVERAGE_ON),coverage,plain)" ] || \
+	  echo "$(if $(COVERAGE_ON),coverage,plain)" > $@
 
 # Each test starts from an empty folder of its own
 COVERAGE_CLEAR := $(addprefix coverage-clear-,$(COVERAGE_TESTS))
