@@ -2,16 +2,16 @@ module sfec_cover_pscl_sort
   import sfec_pkg::*;
   import sfec_pscl_pkg::*;
 (
-    input logic                      clk,
-    input logic                      rst_n,
-    input logic                      commit,
-    input logic                      fork_step,
-    input cost_t                     metric         [Candidates],
-    input logic     [Candidates-1:0] valid,
-    input logic     [CandidateWidth:0] rank         [Candidates],
-    input cost_t                     smallest,
-    input logic     [     Paths-1:0] survivor_valid,
-    input logic     [CandidateWidth-1:0] survivor_source[Paths]
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       commit,
+    input logic                       fork_step,
+    input cost_t                      metric         [Candidates],
+    input logic  [    Candidates-1:0] valid,
+    input logic  [  CandidateWidth:0] rank           [Candidates],
+    input cost_t                      smallest,
+    input logic  [         Paths-1:0] survivor_valid,
+    input logic  [CandidateWidth-1:0] survivor_source[     Paths]
 );
 
   logic boundary_tie;
