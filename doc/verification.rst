@@ -919,3 +919,6 @@ What is not verified
   is set for them.
 - Codes with PC bits (A ≤ 19) have N of at most 256, so PC bits are tested at N = 32 to
   256 only.
+- No top-level stimulus holds all 32 DMA read slots at once. ``c_dma_slots_exhausted``
+  is reached in ``test-dma`` only, and ``test-top-dr1-all-slots`` is a known failure
+  (at most 19 read bursts outstanding, nine each for the LLR and HARQ reads).
