@@ -228,6 +228,13 @@ compared with the design's buffer byte by byte.
   5.3.1 in the script in all cases, since ``nrPolarEncode`` takes N as given.
 - The script rejects a case line whose descriptor would fail its checks, so every
   valid-looking job is meant to be OK.
+- The harness follows the coded-bit writes of every encode job on the bus. A burst
+  belongs to the one job in flight whose buffer it overlaps, and its bytes must lie
+  inside that buffer. The completion record must not be issued while a write of its
+  job still awaits its B response, whatever the status, and no write of the job may
+  follow it. A job that ends OK must have written every byte of its buffer exactly
+  once before its completion record. The specification allows a second write of a
+  byte, but the encoder has no reason for one, so the harness counts it as an error.
 - A loop-back job writes NumPy noise of its own seed. After the encode completes, the
   harness maps the design's coded bits to ±1, adds the noise, scales and rounds to
   8-bit LLRs and posts the decode job, which must end OK with the original payload.
@@ -741,6 +748,10 @@ Test targets
      - BG2 with 6, 8 and 9 systematic columns
    * - ``test-top-enc-crc16``
      - CRC16 up to A = 3,824 and CRC24A above it
+   * - ``test-top-enc-bounds``
+     - five one-block and four multi-block TBs of both graphs under hostile memory,
+       most sending every column of every block, E_r off byte boundaries, with a
+       limit of 20,000 cycles without a completion
    * - ``test-top-enc-invalid``
      - 14 failing descriptors between valid jobs, touching nothing but their slots
    * - ``test-top-enc-err-read``, ``test-top-enc-err-write``

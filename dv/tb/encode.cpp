@@ -147,6 +147,69 @@ void grant_encode(Env& env, Job& job) {
   }
 }
 
+// CODED-BIT WRITES
+// Bursts of one ID return their B responses in AW order, so each ID keeps the owners of its
+// bursts in that order. A burst belongs to the one job in flight whose buffer it overlaps.
+void encode_write_issued(Env& env, int id, uint64_t address, int beats) {
+  if (id != kEncodeId && id != kPolarEncodeWriteId) return;
+  int ring = id == kEncodeId ? 1 : 3;
+  Range burst{address, address + 64ull * beats};
+  Job* owner = nullptr;
+  for (auto& job : env.jobs) {
+    if (!job->encode || job->ring != ring || !job->posted || job->done || job->trap || job->fetch_error) continue;
+    if (!out_range(*job).overlaps(burst.lo, burst.hi)) continue;
+    if (job->completion_issued)
+      env.sim.fail("job %s: coded-bit write at 0x%010llx (%d beats) issued after its completion record",
+                   job->name.c_str(), (unsigned long long)address, beats);
+    if (owner)
+      env.sim.fail("coded-bit write at 0x%010llx overlaps the buffers of jobs %s and %s", (unsigned long long)address,
+                   owner->name.c_str(), job->name.c_str());
+    owner = job.get();
+  }
+  if (!owner)
+    env.sim.fail("write of ID %d at 0x%010llx (%d beats) overlaps the coded-bit buffer of no job in flight", id,
+                 (unsigned long long)address, beats);
+  if (owner->byte_writes.empty()) owner->byte_writes.assign(owner->key("out_bytes"), 0);
+  owner->writes_awaiting_response++;
+  env.coded_writes[id].push_back(owner);
+}
+
+void encode_write_done(Env& env, const WriteBurst& burst) {
+  if (burst.id != kEncodeId && burst.id != kPolarEncodeWriteId) return;
+  auto& owners = env.coded_writes[burst.id];
+  if (owners.empty()) env.sim.fail("B response of ID %d with no coded-bit write awaiting it", burst.id);
+  Job& job = *owners.front();
+  owners.pop_front();
+  job.writes_awaiting_response--;
+  Range range = out_range(job);
+  for (int beat = 0; beat < burst.beats; beat++)
+    for (int k = 0; k < 64; k++) {
+      if (!(burst.strobe[beat] >> k & 1)) continue;
+      uint64_t address = burst.address + 64ull * beat + k;
+      if (!range.contains(address, address + 1))
+        env.sim.fail("job %s: coded-bit write to byte 0x%010llx, outside its buffer 0x%010llx..0x%010llx",
+                     job.name.c_str(), (unsigned long long)address, (unsigned long long)range.lo,
+                     (unsigned long long)range.hi);
+      job.byte_writes[address - range.lo]++;
+    }
+}
+
+// The completion record may only be written once every coded-bit write of its job has its
+// B response, whatever the job's status.
+void encode_completion_issued(Env& env, Job& job) {
+  if (job.trap || job.fetch_error) return;
+  job.completion_issued = true;
+  if (job.writes_awaiting_response)
+    env.sim.fail("job %s: completion record issued while %u of its coded-bit writes await their B response",
+                 job.name.c_str(), job.writes_awaiting_response);
+  job.bytes_before_completion = 0;
+  job.byte_writes_before_completion = 0;
+  for (uint32_t count : job.byte_writes) {
+    job.bytes_before_completion += count > 0;
+    job.byte_writes_before_completion += count;
+  }
+}
+
 // COMPLETION CHECK
 void check_encode(Env& env, Job& job, const Completion& completion) {
   const char* name = job.name.c_str();
@@ -202,6 +265,14 @@ void check_encode(Env& env, Job& job, const Completion& completion) {
     env.sim.fail("job %s: the model writes %zu bytes at 0x%010llx, the generator %llu at 0x%010llx", name,
                  write.data.size(), (unsigned long long)write.addr, (unsigned long long)(range.hi - range.lo),
                  (unsigned long long)range.lo);
+  uint64_t buffer_bytes = range.hi - range.lo;
+  if (job.bytes_before_completion != buffer_bytes)
+    env.sim.fail("job %s: %llu of the %llu bytes of its coded-bit buffer were written before its completion record",
+                 name, (unsigned long long)job.bytes_before_completion, (unsigned long long)buffer_bytes);
+  // The encoder has no reason to write a byte twice, so a second write counts as an error
+  if (job.byte_writes_before_completion != buffer_bytes)
+    env.sim.fail("job %s: %llu byte writes to its coded-bit buffer of %llu bytes", name,
+                 (unsigned long long)job.byte_writes_before_completion, (unsigned long long)buffer_bytes);
   std::vector<uint8_t> expected = read_file(env, job.keys["expect"]);
   if (expected != write.data) env.sim.fail("job %s: the model's coded bits differ from py3gpp's", name);
   env.shadow.write_block(write.addr, write.data.size(), write.data.data());
@@ -273,6 +344,35 @@ void test_encode_err_write(Env& env) {
   if (!victims) env.sim.fail("the case names no job bad");
   env.run(env.sim.watchdog);
   require_hit(env);
+  env.finish();
+}
+
+// Slow and reordered write responses expose a completion that does not wait for them. The
+// case must hold one-block TBs and, for each base graph, a multi-block TB whose blocks each
+// send every column of the circular buffer.
+void test_encode_bounds(Env& env) {
+  start(env);
+  env.set_memory_hostile();
+  bool one_block = false;
+  std::array<bool, 2> every_column{};
+  for (Job* job : encode_jobs(env)) {
+    if (job->ring != 1) continue;
+    one_block = one_block || job->key("c") == 1;
+    int graph = job->desc[2] & 1;
+    if (job->key("c") > 1 && job->key("e_min") >= job->key("ncb")) every_column[graph] = true;
+  }
+  if (!one_block || !every_column[0] || !every_column[1])
+    env.sim.fail("the case lacks a one-block TB or a multi-block TB of each graph sending every column");
+  env.stall_limit = 20000;
+  env.run(env.sim.watchdog);
+
+  uint64_t bytes = 0, writes = 0;
+  for (Job* job : encode_jobs(env)) {
+    bytes += job->key("out_bytes");
+    for (uint32_t count : job->byte_writes) writes += count;
+  }
+  env.sim.note("%llu coded-bit bytes in the buffers, %llu byte writes", (unsigned long long)bytes,
+               (unsigned long long)writes);
   env.finish();
 }
 

@@ -59,12 +59,14 @@ Env::Env(int argc, char** argv, const std::string& test, uint64_t seed)
     sim.note("%s error injected on ID %d at 0x%010llx (%d beats), charged to job %s", write ? "write" : "read", id,
              (unsigned long long)address, beats, job.name.c_str());
   };
-  axi.on_write_issue = [this](int id, uint64_t address, int) {
+  axi.on_write_issue = [this](int id, uint64_t address, int beats) {
     if (id == 0) completion_write(id, address, 0, true);
+    encode_write_issued(*this, id, address, beats);
   };
   axi.on_write_done = [this](const WriteBurst& burst) {
     if (burst.id == 0) completion_write(burst.id, burst.address, burst.resp, false);
     if (burst.id == 1) harq_log_.push_back(burst);
+    encode_write_done(*this, burst);
   };
 }
 
@@ -267,6 +269,8 @@ void Env::completion_write(int, uint64_t address, uint8_t resp, bool issue) {
                  (unsigned long long)address, index, (unsigned long long)ring.cpl_slot(index));
       if (uint16_t(index - ring.completed()) >= uint16_t(ring.rung() - ring.completed()))
         sim.fail("ring %d completion record for index %u, which was never posted", r, index);
+      for (Job* job : in_flight_[r])
+        if (job->index == index && job->encode) encode_completion_issued(*this, *job);
       cpl_issued_[r]++;
     } else if (resp == 0) {
       ring.cpl_writes++;
@@ -400,8 +404,11 @@ void Env::run_jobs(std::vector<Job*> list, uint64_t timeout) {
       if (!job->done) return false;
     return true;
   };
+  last_completion_ = sim.cycle;
   while (!all_done()) {
     if (sim.cycle > limit) sim.fail("jobs did not complete within %llu cycles", (unsigned long long)timeout);
+    if (stall_limit && sim.cycle - last_completion_ > stall_limit)
+      sim.fail("no completion for %llu cycles with jobs in flight", (unsigned long long)stall_limit);
     uint32_t since_doorbell = 0;
     while (next < list.size()) {
       Job& job = *list[next];
@@ -435,6 +442,7 @@ void Env::complete(int r, const Completion& completion) {
   job.record = completion.words;
   job.done = true;
   job.done_cycle = sim.cycle;
+  last_completion_ = sim.cycle;
   uint32_t got_index = completion.words[1];
   if (got_index != job.index)
     sim.fail("job %s (ring %d index %u): completion desc_index word is 0x%08x", job.name.c_str(), r, job.index, got_index);
@@ -581,6 +589,7 @@ void Env::abandon_in_flight() {
   }
   for (auto& job : jobs) job->errors = {};
   harq_log_.clear();
+  coded_writes.clear();
   cpl_issued_.fill(0);
   halted.fill(false);
 }

@@ -35,6 +35,12 @@ struct Job {
   enum BeatState : uint8_t { BeatNone, BeatOkay, BeatError };
   std::vector<std::vector<uint8_t>> harq_beats;
   std::array<uint32_t, 16> record{};
+  // Coded-bit writes of an encode job seen on the bus
+  uint32_t writes_awaiting_response = 0;
+  bool completion_issued = false;
+  std::vector<uint32_t> byte_writes;  // strobed writes per byte of the output buffer
+  uint64_t bytes_before_completion = 0;
+  uint64_t byte_writes_before_completion = 0;
 
   uint64_t key(const std::string& name, uint64_t fallback = 0) const;
 };
@@ -81,6 +87,8 @@ class Env {
   uint64_t payload_matches = 0;
   std::function<void(Job&)> on_complete;
   std::array<bool, 4> halted{};
+  uint64_t stall_limit = 0;  // cycles without a completion while jobs are in flight, 0 for no limit
+  std::map<int, std::deque<Job*>> coded_writes;  // owners of coded-bit bursts awaiting B, per ID
 
  private:
   void grant(Job& job);
@@ -96,6 +104,7 @@ class Env {
   std::array<uint16_t, 4> cpl_issued_{};
   std::array<uint64_t, 4> halt_cycle_{};
   std::vector<std::pair<int, Range>> deferred_;
+  uint64_t last_completion_ = 0;
   std::deque<WriteBurst> harq_log_;  // acknowledged ID 1 bursts no completed job has claimed
 };
 
@@ -103,6 +112,9 @@ class Env {
 void load_encode_jobs(Env& env);
 void grant_encode(Env& env, Job& job);
 void check_encode(Env& env, Job& job, const Completion& completion);
+void encode_write_issued(Env& env, int id, uint64_t address, int beats);
+void encode_write_done(Env& env, const WriteBurst& burst);
+void encode_completion_issued(Env& env, Job& job);
 
 int run_test(Env& env, const std::string& name);
 extern const std::vector<std::string> kTestNames;

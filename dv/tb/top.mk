@@ -19,7 +19,7 @@ TOPTB_LIST := \
   pdec-err-payload-write:207 pdec-reset-mid:208 pdec-mix:209 \
   enc-basic:301 enc-zsweep-bg1:302 enc-zsweep-bg2:303 enc-qm:304 enc-rv:305 enc-lbrm:306 \
   enc-multi:307 enc-c152:308 enc-bg2-short:309 enc-crc16:310 enc-invalid:311 enc-err-read:312 \
-  enc-err-write:313 enc-reset-mid:314 enc-mix:315 enc-loop:316 enc-cycles:317 \
+  enc-err-write:313 enc-reset-mid:314 enc-mix:315 enc-loop:316 enc-cycles:317 enc-bounds:318 \
   penc-a:331 penc-al:332 penc-pbch:333 penc-rnti:334 penc-e:335 penc-invalid:336 \
   penc-err-write:337 penc-reset-mid:338 penc-mix:339
 

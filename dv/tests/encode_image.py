@@ -200,7 +200,8 @@ class EncodeImage:
         words = ldpc_descriptor(self.next_cookie(), tbs, bg, qm, layers, rv, g, lbrm, tbs_lbrm, in_addr, out_addr,
                                 junk)
         keys = dict(name=name, ring=1, in_addr=in_addr, in_bytes=tbs // 8, out_addr=out_addr,
-                    out_bytes=(g + 7) // 8, c=p["c"], z=p["z"], expect=f"expect_{name}.bin",
+                    out_bytes=(g + 7) // 8, c=p["c"], z=p["z"], ncb=p["ncb"], e_min=min(p["e"]),
+                    expect=f"expect_{name}.bin",
                     payload=f"payload_{name}.bin")
         self.line(keys, words)
         return dict(payload=payload, expected=expected, plan=p, keys=keys)
