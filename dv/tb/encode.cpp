@@ -349,10 +349,18 @@ void test_encode_err_write(Env& env) {
 
 // Slow and reordered write responses expose a completion that does not wait for them. The
 // case must hold one-block TBs and, for each base graph, a multi-block TB whose blocks each
-// send every column of the circular buffer.
+// send every column of the circular buffer. Jobs bad_first and bad_last get SLVERR on the
+// burst that holds the first or the last byte of their buffer.
 void test_encode_bounds(Env& env) {
   start(env);
   env.set_memory_hostile();
+  for (const char* name : {"bad_first", "bad_last"}) {
+    Job& victim = env.job(name);
+    victim.expect_status = SFEC_STATUS_AXI_ERROR;
+    Range range = out_range(victim);
+    uint64_t byte = victim.name == "bad_last" ? range.hi - 1 : range.lo;
+    add_error(env, true, kEncodeId, {byte, byte + 1}, victim.id, 0, 2);
+  }
   bool one_block = false;
   std::array<bool, 2> every_column{};
   for (Job* job : encode_jobs(env)) {
@@ -365,9 +373,11 @@ void test_encode_bounds(Env& env) {
     env.sim.fail("the case lacks a one-block TB or a multi-block TB of each graph sending every column");
   env.stall_limit = 20000;
   env.run(env.sim.watchdog);
+  require_hit(env);
 
   uint64_t bytes = 0, writes = 0;
   for (Job* job : encode_jobs(env)) {
+    if (job->expect_status == SFEC_STATUS_AXI_ERROR) continue;
     bytes += job->key("out_bytes");
     for (uint32_t count : job->byte_writes) writes += count;
   }
