@@ -48,16 +48,23 @@ test: prebuild
 FORCE:
 
 # CONTINUOUS INTEGRATION
-# Lint, elaboration, the tests and the planted faults of units whose tests pass, all under one
-# runner so that they share the cores. nproc counts only the cores this process may use.
-# The long single-threaded elaboration and the planted faults go first.
-CI_JOBS := $(shell nproc)
+# Lint, elaboration, the formal jobs, every test with coverage and every planted fault share
+# one runner and its cores (nproc counts only the cores this process may use). The runner
+# starts targets in the order given, so the longest go first. The compiler cache of the
+# planted faults with a top-level test fills while elab and the HARQ faults run, and the
+# coverage merge runs after everything else.
+CI_JOBS  := $(shell nproc)
+CI_MAKE  := COVERAGE=1
+CI_LONG  := test-harq test-ldcore test-pscl test-dma test-tbcrc lint test-ldrr test-host test-common \
+            test-top-throughput
+CI_FIRST := mutants-cache elab mutant-M31 mutant-M32 mutant-M33 mutant-M34 $(MUTANT_TOP) $(CI_LONG)
+CI_ORDER  = $(CI_FIRST) $(filter-out $(CI_FIRST),$(MUTANT_TARGETS) $(FORMAL_TARGETS) $(TESTS))
 
 .PHONY: ci
 ci:
-	$(MAKE) --no-print-directory -j $(CI_JOBS) prebuild
+	$(MAKE) --no-print-directory -j $(CI_JOBS) $(CI_MAKE) prebuild
 	$(PYTHON) dv/scripts/run_tests.py --jobs $(CI_JOBS) --timeout 2400 --logs $(BUILD)/logs \
-	  elab $(MUTANT_TARGETS) lint $(TESTS)
+	  --make-args "$(CI_MAKE)" --last coverage-check $(CI_ORDER)
 
 # SYNTHESIS AND LAYOUT (outside CI)
 # SFEC_TOP may name a unit, which is then synthesized alone with its interface ports

@@ -22,13 +22,20 @@ Running the tests
   target of ``TESTS`` in parallel through ``dv/scripts/run_tests.py``. Logs go to
   ``build/logs``, and the last line gives the counts of passed and failed targets. A target named in
   ``dv/known_failures.txt``, with its reason, is reported as a known failure.
-- ``make ci`` builds the shared binaries, then runs ``make lint`` (Verilator ``-Wall``
-  and slang on the whole design), ``make elab`` (Yosys reads the design and must report
-  no latch, loop, undriven or multiply driven net), every target of ``make test`` and
-  the planted faults of the units listed in ``MUTANT_UNITS``, all under one runner. The
-  runner starts as many targets at once as the process may use cores (its CPU
-  affinity, so ``taskset`` is honoured), and reports each target's wall and processor
-  time.
+- ``make ci`` builds the shared binaries with ``COVERAGE=1``, then runs under one
+  runner ``make lint`` (Verilator ``-Wall`` and slang on the whole design), ``make
+  elab`` (Yosys reads the design and must report no latch, loop, undriven or multiply
+  driven net), every target of ``FORMAL_TARGETS``, every target of ``make test`` with
+  coverage and one target per planted fault. ``make coverage-check`` runs once all of
+  them have finished and counts in the same closing line. The runner starts as many
+  targets at once as the process may use cores (its CPU affinity, so ``taskset`` is
+  honoured), in the order given, and reports each target's wall and processor time
+  and the sum of processor time over all targets.
+- The ``ci`` target starts the longest targets first, so that no long target starts
+  last on an otherwise idle machine: the compiler cache of the planted faults
+  (``mutants-cache``), ``elab``, the four planted faults of ``sfec_harq``, those with
+  a top-level test, and then the unit tests by length (``CI_FIRST`` in the Makefile).
+  The top-level tests are short and fill the gaps at the end.
 - A single test runs as ``make test-<name>``. Each builds in its own folder under
   ``$(BUILD)``, which is ``build/`` unless given on the command line.
 
@@ -487,11 +494,9 @@ the run. A failed assertion or the testbench's cycle watchdog is a kill.
 - ``make mutants`` and ``make mutants-<unit>`` first run each test on a clean copy,
   which sets the time limit to four times the clean run, and then write the new line
   number of any row whose line moved back into the table.
-- ``make mutant-<id>`` runs one row against its test alone, with a 30-minute limit. CI
-  runs one such target per row of the units in ``MUTANT_UNITS``
-  (``dv/unit/mutants/unit.mk``) whose test is a unit test, and relies on its own run
-  of the same test on the clean tree. Rows named with a top-level test need a
-  full-top build each and run only under ``make mutants``.
+- ``make mutant-<id>`` runs one row against its test alone, with a 30-minute limit.
+  CI runs one such target for every row of the table and relies on its own run of the
+  same test on the clean tree. The copies build without coverage.
 - Every copy links the reference-model library of the main build instead of
   building its own.
 - A row whose waiver rests on eqy is proved first, against the unmodified tree. Once
@@ -501,13 +506,47 @@ the run. A failed assertion or the testbench's cycle watchdog is a kill.
 - ``test-ldcore`` builds its 384-lane model after the 128-lane runs, so a fault that
   those runs catch costs one model build.
 
+Planted faults in the top-level harness
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Sixteen rows name a top-level test, because ``sfec_ldenc``, ``sfec_pfront``,
+``sfec_penc`` and the encode side of ``sfec_tbcrc`` have no testbench of their own.
+The top-level tests themselves are short (``test-top-enc-bounds`` takes about 6
+processor-seconds), but a clean build of the full top takes about 10
+processor-minutes, so a build per row does not fit CI on two cores. We compared
+three remedies:
+
+- A reduced-lane top (``Lanes`` below 384) shrinks the engines, but the mix tests of
+  rings 2 and 3 decode ring 0 jobs with Z up to 384, which a narrow engine cannot
+  take, and a fault would then be judged on a configuration that is not shipped.
+- A shorter directed test saves little, because the build dominates.
+- A compiler cache saves most of the build, and is what we use.
+
+Every copy is built with ccache (``OBJCACHE=ccache``), with the folder of the copies
+as ccache's base folder, so each copy compiles under the same relative paths. The
+first top-level row builds the clean top once in a copy of its own under a lock
+(``make mutants-cache``, or ``--warm`` of ``run.py``), and a later copy then
+recompiles only the generated C++ files whose text its fault changes. Verilator is
+run in every copy, which is not cached. The copies are verilated with
+``--output-groups 0``, because Verilator otherwise concatenates its output into four
+large files, and a fault in any of them recompiles that whole quarter of the model.
+The cache folder is ``build/ccache`` and the stamp of the clean build hashes the RTL
+and ``dv/tb/top.mk``, so a change to the harness alone does not fill the cache again.
+
+The rows of ``sfec_ldenc`` and of the encode side of ``sfec_tbcrc`` (M35 to M42)
+name ``test-top-enc-bounds``, which has one-block TBs, blocks that send every
+column, error responses on the first and the last coded-bit burst of a job, and a
+cycle watchdog of 40,000 cycles against a clean run of about 5,600. A fault that
+hangs the encoder is caught by the harness's limit of 20,000 cycles without a
+completion, long before the run's wall-clock limit. The rows of ``sfec_pfront`` and
+``sfec_penc`` name the mix test of their ring.
+
 The first draw gave 30 rows: two for the common blocks, four each for ``sfec_host`` and
 ``sfec_dma``, and five each for ``sfec_tbcrc``, ``sfec_ldrr``, ``sfec_ldctl`` and
 ``sfec_ldcore``, half of them in control logic. Later draws added four rows each, two
 in control logic, for ``sfec_harq`` (M31 to M34), ``sfec_ldenc`` (M35 to M38), the
 encode side of ``sfec_tbcrc`` (M39 to M42, drawn with ``--files``), ``sfec_pfront``
-(M43 to M46), ``sfec_pscl`` (M47 to M50) and ``sfec_penc`` (M51 to M54). The units
-without a unit testbench name the top-level mix test of their ring.
+(M43 to M46), ``sfec_pscl`` (M47 to M50) and ``sfec_penc`` (M51 to M54).
 ``dv/mutants/results.tsv`` records the verdict of each row from its last run.
 
 Formal proofs
@@ -749,9 +788,10 @@ Test targets
    * - ``test-top-enc-crc16``
      - CRC16 up to A = 3,824 and CRC24A above it
    * - ``test-top-enc-bounds``
-     - five one-block and four multi-block TBs of both graphs under hostile memory,
-       most sending every column of every block, E_r off byte boundaries, with a
-       limit of 20,000 cycles without a completion
+     - seven one-block and four multi-block TBs of both graphs under hostile memory,
+       most sending every column of every block, E_r off byte boundaries, SLVERR on
+       the first coded-bit burst of one job and on the last of another, with a limit
+       of 20,000 cycles without a completion
    * - ``test-top-enc-invalid``
      - 14 failing descriptors between valid jobs, touching nothing but their slots
    * - ``test-top-enc-err-read``, ``test-top-enc-err-write``
@@ -826,10 +866,7 @@ What is not verified
   ``sfec_harq_chk``, ``sfec_dma_chk``, ``sfec_top_chk`` and the harness.
 - ``make formal`` and ``make coverage`` run outside CI.
 - Planted faults M32 and M33 in ``sfec_harq`` survive ``test-harq`` without a test or
-  a proof, so the HARQ rows are not in CI. M35 to M38 (``sfec_ldenc``) and M42 survive
-  ``test-top-enc-mix``, M40 is caught, and M39 and M41 gave no verdict within 11
-  minutes under load. M43 to M46 and M51 to M54 have not been run. None of these rows
-  with a top-level test is in CI.
+  a proof. Their CI targets are listed in ``dv/known_failures.txt``.
 - BLER curves run on the model outside CI.
 - There is no gate-level simulation target. ``make synth`` and ``make pnr`` run
   outside CI.

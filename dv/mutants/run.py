@@ -1,5 +1,7 @@
 import argparse
 import concurrent.futures
+import fcntl
+import hashlib
 import os
 import pathlib
 import re
@@ -23,6 +25,9 @@ parser.add_argument("--no-clean", action="store_true",
                     help="skip the clean runs, whose tests the caller runs itself")
 parser.add_argument("--relocate", action="store_true", help="write moved line numbers to the table")
 parser.add_argument("--keep", action="store_true", help="keep the copies")
+parser.add_argument("--ccache", help="compiler cache folder for the copies' C++ builds")
+parser.add_argument("--warm", help="make target built once in a clean copy to fill the compiler cache")
+parser.add_argument("--warm-only", action="store_true", help="fill the compiler cache and stop")
 args = parser.parse_args()
 
 root = pathlib.Path.cwd()
@@ -40,6 +45,14 @@ if pathlib.Path(args.waivers).is_file():
         waivers[ident] = (basis, reason)
 environment = {key: value for key, value in os.environ.items()
                if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+# Every copy sits at the same depth under the work folder, so with that folder as the base
+# ccache sees the same relative paths in each and reuses the objects a fault leaves unchanged.
+# The top is built without Verilator's output groups, which would put most of the model into
+# a few large files, each recompiled whole when one line in it changes.
+if args.ccache:
+    environment.update(OBJCACHE="ccache", CCACHE_DIR=str(pathlib.Path(args.ccache).resolve()),
+                       CCACHE_BASEDIR=str(work), CCACHE_NOHASHDIR="1", CCACHE_MAXSIZE="8G",
+                       TOPTB_FLAGS="--output-groups 0")
 
 
 def copy_tree(destination):
@@ -108,6 +121,38 @@ def prove(copy):
     (copy / "gold").symlink_to(base)
     return run(copy, ["eqy", "-j", "2", "-f", f"dv/mutants/eqy/{copy.name}.eqy", "-d",
                       "build/eqy"], 1800, "eqy.log") == 0
+
+
+# COMPILER CACHE
+def warm_cache():
+    """Build the warm target once in a clean copy, under a lock that parallel runs share."""
+    digest = hashlib.sha256()
+    for path in sorted(root.glob("rtl/**/*")) + [root / "dv/tb/top.mk"]:
+        if path.is_file():
+            digest.update(path.as_posix().encode() + path.read_bytes())
+    stamp = work / "warm.done"
+    work.mkdir(parents=True, exist_ok=True)
+    with (work / "warm.lock").open("w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if stamp.is_file() and stamp.read_text() == digest.hexdigest():
+            return
+        copy = work / "warm"
+        copy_tree(copy)
+        (copy / "build").mkdir()
+        (copy / "build" / "model").symlink_to(model)
+        start = time.time()
+        code = run(copy, ["make", "--no-print-directory", args.warm], 3600, "warm.log")
+        print(f"compiler cache filled by {args.warm} in {time.time() - start:.0f} s", flush=True)
+        if code != 0:
+            raise SystemExit(f"mutants: {args.warm} does not build on the clean tree (log {copy}/warm.log)")
+        shutil.rmtree(copy, ignore_errors=True)
+        stamp.write_text(digest.hexdigest())
+
+
+if args.ccache and args.warm:
+    warm_cache()
+if args.warm_only:
+    raise SystemExit(0)
 
 
 # MUTANTS

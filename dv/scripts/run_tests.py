@@ -48,6 +48,8 @@ def run(target, log_dir, timeout, make_args):
 
 parser = argparse.ArgumentParser(description="Run make test targets and count the results")
 parser.add_argument("targets", nargs="+")
+parser.add_argument("--last", nargs="*", default=[],
+                    help="targets run once every other target has finished, such as a coverage merge")
 parser.add_argument("--known", default="dv/known_failures.txt")
 parser.add_argument("--timeout", type=int, default=1200)
 parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
@@ -59,24 +61,38 @@ log_dir = pathlib.Path(args.logs)
 log_dir.mkdir(parents=True, exist_ok=True)
 known = known_failures(pathlib.Path(args.known))
 passed = failed = expected = 0
+total_processor = 0.0
+start = time.monotonic()
 
+
+def report(result):
+    global passed, failed, expected, total_processor
+    target, ok, seconds, processor, log = result
+    total_processor += processor
+    if ok:
+        passed += 1
+        note = " (listed as a known failure, now passing)" if target in known else ""
+        print(f"PASS {target} {seconds:.0f} s, {processor:.0f} s processor{note}", flush=True)
+    elif target in known:
+        expected += 1
+        print(f"KNOWN FAIL {target} {seconds:.0f} s, {processor:.0f} s processor: {known[target]} (log {log})",
+              flush=True)
+    else:
+        failed += 1
+        print(f"FAIL {target} {seconds:.0f} s, {processor:.0f} s processor (log {log})", flush=True)
+        print("".join(log.read_text().splitlines(keepends=True)[-25:]), flush=True)
+
+
+# Targets start in the order given, so the longest should come first
 with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
     jobs = [pool.submit(run, t, log_dir, args.timeout, shlex.split(args.make_args))
             for t in args.targets]
     for job in concurrent.futures.as_completed(jobs):
-        target, ok, seconds, processor, log = job.result()
-        if ok:
-            passed += 1
-            note = " (listed as a known failure, now passing)" if target in known else ""
-            print(f"PASS {target} {seconds:.0f} s, {processor:.0f} s processor{note}", flush=True)
-        elif target in known:
-            expected += 1
-            print(f"KNOWN FAIL {target}: {known[target]} (log {log})", flush=True)
-        else:
-            failed += 1
-            print(f"FAIL {target} (log {log})", flush=True)
-            print("".join(log.read_text().splitlines(keepends=True)[-25:]), flush=True)
+        report(job.result())
+for target in args.last:
+    report(run(target, log_dir, args.timeout, shlex.split(args.make_args)))
 
+print(f"{time.monotonic() - start:.0f} s, {total_processor / 60:.1f} processor-minutes in all targets")
 if expected:
     print(f"{expected} known failures, each listed with its reason in the README")
 print(f"{passed} passed, {failed} failed")

@@ -1,18 +1,23 @@
-MUTANT_UNITS := common host dma tbcrc ldrr ldctl ldcore pscl
-
-# One target per row of the table. CI takes the rows of the units listed above.
+# One target per row of the table, and CI runs them all
 MUTANT_ROWS    := $(shell awk -F'\t' 'NR > 2 && NF >= 8 {print $$1 ":" $$2}' dv/mutants/mutants.tsv)
-# Rows whose test is a top-level test need a full-top build each, so they run outside CI
 MUTANT_TOP     := $(shell awk -F'\t' 'NR > 2 && NF >= 8 && $$8 ~ /^test-top-/ {print "mutant-" $$1}' \
                     dv/mutants/mutants.tsv)
 mutant_unit     = $(lastword $(subst :, ,$(1)))
 MUTANT_ALL     := $(foreach row,$(MUTANT_ROWS),mutant-$(firstword $(subst :, ,$(row))))
-MUTANT_TARGETS := $(filter-out $(MUTANT_TOP),$(foreach row,$(MUTANT_ROWS),$(if $(filter \
-                    $(call mutant_unit,$(row)),$(MUTANT_UNITS)),mutant-$(firstword $(subst :, ,$(row))))))
+MUTANT_TARGETS := $(MUTANT_TOP) $(filter-out $(MUTANT_TOP),$(MUTANT_ALL))
 MUTANT_SHARES  := $(addprefix mutants-,$(sort $(foreach row,$(MUTANT_ROWS),$(call mutant_unit,$(row)))))
-MUTANT_FLAGS    = --work $(BUILD)/mutants --model $(dir $(SFEC_MODEL_LIB))
+MUTANT_CACHE   := $(abspath $(BUILD))/ccache
+MUTANT_FLAGS    = --work $(BUILD)/mutants --model $(dir $(SFEC_MODEL_LIB)) --ccache $(MUTANT_CACHE)
 
-.PHONY: mutants $(MUTANT_SHARES) $(MUTANT_ALL)
+# Rows with a top-level test share one clean build of the top in the compiler cache, so a
+# copy recompiles only the C++ that its fault changes. mutants-cache fills it ahead of them.
+MUTANT_WARM := --warm build/toptb/obj/Vsfec_top
+$(MUTANT_TOP) mutants-cache: MUTANT_FLAGS += $(MUTANT_WARM)
+
+.PHONY: mutants mutants-cache $(MUTANT_SHARES) $(MUTANT_ALL)
+
+mutants-cache: $(SFEC_MODEL_LIB)
+	$(PYTHON) dv/mutants/run.py $(MUTANT_FLAGS) --no-clean --warm-only
 
 # Each target fails on a survivor without a waiver. mutants and the unit shares run the
 # clean tests first and follow moved lines in the table.
