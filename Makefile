@@ -55,8 +55,8 @@ FORCE:
 # coverage merge runs after everything else.
 CI_JOBS  := $(shell nproc)
 CI_MAKE  := COVERAGE=1
-CI_LONG  := test-harq test-ldcore test-pscl test-dma test-tbcrc lint test-ldrr test-host test-common \
-            test-top-throughput
+CI_LONG  := test-harq test-ldcore test-pscl test-top-throughput-retx lint test-dma test-tbcrc test-ldrr \
+            test-host test-top-throughput test-common
 CI_FIRST := mutants-cache elab mutant-M31 mutant-M32 mutant-M33 mutant-M34 $(MUTANT_TOP) $(CI_LONG)
 CI_ORDER  = $(CI_FIRST) $(filter-out $(CI_FIRST),$(MUTANT_TARGETS) $(FORMAL_TARGETS) $(TESTS))
 

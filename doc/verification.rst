@@ -511,16 +511,19 @@ Planted faults in the top-level harness
 
 Sixteen rows name a top-level test, because ``sfec_ldenc``, ``sfec_pfront``,
 ``sfec_penc`` and the encode side of ``sfec_tbcrc`` have no testbench of their own.
-The top-level tests themselves are short (``test-top-enc-bounds`` takes about 6
+The top-level tests themselves are short (``make test-top-enc-bounds`` takes about 6
 processor-seconds), but a clean build of the full top takes about 10
-processor-minutes, so a build per row does not fit CI on two cores. We compared
-three remedies:
+processor-minutes (``make build/toptb/obj/Vsfec_top``), so a build per row does not
+fit CI on two cores. We compared three remedies:
 
 - A reduced-lane top (``Lanes`` below 384) shrinks the engines, but the mix tests of
   rings 2 and 3 decode ring 0 jobs with Z up to 384, which a narrow engine cannot
-  take, and a fault would then be judged on a configuration that is not shipped.
+  take, and a fault would then be judged on a configuration that is not shipped. We
+  did not measure its build.
 - A shorter directed test saves little, because the build dominates.
-- A compiler cache saves most of the build, and is what we use.
+- A compiler cache saves most of the build, and is what we use. With the cache
+  filled, a top-level row costs about 1.5 processor-minutes, against 6 with
+  Verilator's output groups (``make mutant-M38`` and ``make mutant-M36``).
 
 Every copy is built with ccache (``OBJCACHE=ccache``), with the folder of the copies
 as ccache's base folder, so each copy compiles under the same relative paths. The

@@ -195,8 +195,10 @@ def run_mutant(row):
         verdict, note = "no-build", ""
     else:
         log = (copy / f"{test}.log").read_text().splitlines() or [""]
-        first = next((text for text in log if re.search(r"error|fail|mismatch|watchdog|timeout|"
-                                                        r"expected", text, re.IGNORECASE)), log[-1])
+        # The harness's own notes may name injected errors, so a failure line is looked for first
+        first = next((text for text in log if re.search(r"^FAIL|%Error|%Fatal|^ERROR", text)), None)
+        first = first or next((text for text in log if re.search(r"error|fail|mismatch|watchdog|timeout|"
+                                                                 r"expected", text, re.IGNORECASE)), log[-1])
         verdict, note = "killed", first.strip()[:200]
     if not args.keep:
         shutil.rmtree(copy, ignore_errors=True)
