@@ -868,8 +868,14 @@ What is not verified
   have no formal proof. They are checked in simulation only, by ``sfec_host_chk``,
   ``sfec_harq_chk``, ``sfec_dma_chk``, ``sfec_top_chk`` and the harness.
 - ``make formal`` and ``make coverage`` run outside CI.
-- Planted faults M32 and M33 in ``sfec_harq`` survive ``test-harq`` without a test or
-  a proof. Their CI targets are listed in ``dv/known_failures.txt``.
+- Planted faults M32 and M33 in ``sfec_harq`` survive ``test-harq``, M36 and M38 in
+  ``sfec_ldenc`` survive ``test-top-enc-bounds`` and M44 in ``sfec_pfront`` survives
+  ``test-top-pdec-mix``, each without a test or a proof. Their CI targets are listed
+  in ``dv/known_failures.txt``. An eqy proof of M38 over ``sfec_ldenc_load`` with the
+  dividers as black boxes was undecided after 15 minutes.
+- CI on two cores is estimated above the 60-minute limit from the processor time of
+  its targets, measured one at a time on a loaded machine. The two-core run of the
+  whole ``.ci/run`` has not been measured on this tree.
 - BLER curves run on the model outside CI.
 - There is no gate-level simulation target. ``make synth`` and ``make pnr`` run
   outside CI.
