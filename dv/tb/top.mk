@@ -3,6 +3,7 @@ TOPTB_DIR  := $(BUILD)/toptb
 TOPTB_BIN  := $(TOPTB_DIR)/obj/Vsfec_top
 TOPTB_SRCS := $(wildcard dv/tb/*.cpp)
 TOPTB_DEPS := $(TOPTB_SRCS) $(wildcard dv/tb/*.h) include/sfec_regs.h
+TOPTB_FLAGS ?=
 
 # Each test runs with its own fixed seed, used for the harness and for the random flop state.
 TOPTB_LIST := \
@@ -19,7 +20,7 @@ TOPTB_LIST := \
   pdec-err-payload-write:207 pdec-reset-mid:208 pdec-mix:209 \
   enc-basic:301 enc-zsweep-bg1:302 enc-zsweep-bg2:303 enc-qm:304 enc-rv:305 enc-lbrm:306 \
   enc-multi:307 enc-c152:308 enc-bg2-short:309 enc-crc16:310 enc-invalid:311 enc-err-read:312 \
-  enc-err-write:313 enc-reset-mid:314 enc-mix:315 enc-loop:316 enc-cycles:317 \
+  enc-err-write:313 enc-reset-mid:314 enc-mix:315 enc-loop:316 enc-cycles:317 enc-bounds:318 \
   penc-a:331 penc-al:332 penc-pbch:333 penc-rnti:334 penc-e:335 penc-invalid:336 \
   penc-err-write:337 penc-reset-mid:338 penc-mix:339 \
   cpl-window:146 dr1-all-slots:147
@@ -39,7 +40,7 @@ $(TOPTB_BIN): $(SIM_FILES) $(TOPTB_DEPS) $(SFEC_MODEL_LIB)
 	flock $(TOPTB_DIR)/build.lock $(MAKE) --no-print-directory TOPTB_LOCKED=1 $@
 else
 $(TOPTB_BIN): $(SIM_FILES) $(TOPTB_DEPS) $(SFEC_MODEL_LIB)
-	$(VERILATOR) $(SIM_COVERAGE) --cc --exe --build -j 4 --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
+	$(VERILATOR) $(SIM_COVERAGE) $(TOPTB_FLAGS) --cc --exe --build -j 4 --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
 	  --top-module $(TOP) -Mdir $(TOPTB_DIR)/obj -o Vsfec_top \
 	  -CFLAGS "-O2 -std=c++17 -I$(abspath dv/tb) -I$(SFEC_MODEL_INC) -I$(abspath include)" \
 	  rtl/lint.vlt $(SIM_FILES) $(COVERAGE_SOURCES) $(abspath $(TOPTB_SRCS)) $(SFEC_MODEL_LIB) > $(TOPTB_DIR)/build.log 2>&1 \
