@@ -25,11 +25,31 @@ void HarqState::poison(const Region& region) {
 }
 
 void HarqState::release_covered(const Region& region) {
-  regions_.erase(std::remove_if(regions_.begin(), regions_.end(),
-                                [&](const Region& entry) {
-                                  return entry.begin >= region.begin && entry.end <= region.end;
-                                }),
-                 regions_.end());
+  // Splits take the entries free before this release, so a drop in the same release frees
+  // nothing for them.
+  size_t free_entries = kEntries - regions_.size();
+  std::vector<Region> kept;
+  std::vector<Region> upper_parts;
+  for (const Region& entry : regions_) {
+    if (!overlaps(entry, region)) {
+      kept.push_back(entry);
+    } else if (region.begin <= entry.begin && entry.end <= region.end) {
+      continue;
+    } else if (region.begin <= entry.begin) {
+      kept.push_back({region.end, entry.end});
+    } else if (entry.end <= region.end) {
+      kept.push_back({entry.begin, region.begin});
+    } else if (free_entries > 0) {
+      --free_entries;
+      kept.push_back({entry.begin, region.begin});
+      upper_parts.push_back({region.end, entry.end});
+    } else {
+      kept.push_back(entry);
+      sticky_ = true;
+    }
+  }
+  kept.insert(kept.end(), upper_parts.begin(), upper_parts.end());
+  regions_ = std::move(kept);
 }
 
 void HarqState::clear() {

@@ -33,6 +33,132 @@ std::vector<int8_t> noisy_zero_codeword(unsigned length, unsigned z, double mean
   return input;
 }
 
+// Table contents as a sorted list, so that checks do not depend on entry order
+std::vector<std::pair<uint64_t, uint64_t>> table(const sfec::HarqState& harq) {
+  std::vector<std::pair<uint64_t, uint64_t>> entries;
+  for (const sfec::Region& entry : harq.regions()) entries.emplace_back(entry.begin, entry.end);
+  std::sort(entries.begin(), entries.end());
+  return entries;
+}
+
+using Entries = std::vector<std::pair<uint64_t, uint64_t>>;
+
+void check_poison_table() {
+  using sfec::HarqState;
+  using sfec::Region;
+
+  // Drop, trims and split
+  HarqState harq;
+  harq.poison({0x1000, 0x2000});
+  harq.poison({0x3000, 0x4000});
+  harq.poison({0x5000, 0x6000});
+  harq.poison({0x7000, 0x8000});
+  harq.release_covered({0x0F00, 0x2100});
+  check(table(harq) == Entries{{0x3000, 0x4000}, {0x5000, 0x6000}, {0x7000, 0x8000}}, "clean drops an entry inside it");
+  harq.release_covered({0x2F00, 0x3400});
+  check(table(harq) == Entries{{0x3400, 0x4000}, {0x5000, 0x6000}, {0x7000, 0x8000}}, "clean trims an entry's start");
+  harq.release_covered({0x5C00, 0x6100});
+  check(table(harq) == Entries{{0x3400, 0x4000}, {0x5000, 0x5C00}, {0x7000, 0x8000}}, "clean trims an entry's end");
+  harq.release_covered({0x7400, 0x7800});
+  check(table(harq) == Entries{{0x3400, 0x4000}, {0x5000, 0x5C00}, {0x7000, 0x7400}, {0x7800, 0x8000}},
+        "clean strictly inside splits an entry");
+  check(!harq.sticky(), "trims and a split with room leave the flag clear");
+
+  // Combining checks against trimmed entries
+  check(!harq.blocks_combine({0x3000, 0x3400}), "trimmed start no longer blocks");
+  check(harq.blocks_combine({0x33C0, 0x3440}), "one byte of overlap blocks");
+  check(!harq.blocks_combine({0x7400, 0x7800}), "the split's gap does not block");
+  check(harq.blocks_combine({0x7800, 0x7840}), "the split's upper part blocks");
+  check(!harq.blocks_combine({0x4000, 0x5000}), "touching regions do not overlap");
+
+  // Equal region drops, identical entries go together
+  harq.poison({0x9000, 0x9400});
+  harq.poison({0x9000, 0x9400});
+  harq.release_covered({0x9000, 0x9400});
+  check(table(harq).size() == 4, "a clean of the same region drops both identical entries");
+
+  // Split without a free entry
+  HarqState full;
+  for (uint64_t i = 0; i < HarqState::kEntries; ++i) full.poison({0x10000 * i, 0x10000 * i + 0x1000});
+  check(full.regions().size() == HarqState::kEntries && !full.sticky(), "eight entries fill the table");
+  full.release_covered({0x30400, 0x30800});
+  check(full.sticky(), "a split with the table full sets the flag");
+  check(table(full).size() == HarqState::kEntries && table(full)[3] == std::make_pair<uint64_t, uint64_t>(0x30000, 0x31000),
+        "the entry that could not split stays whole");
+  check(full.blocks_combine({0x90000, 0x91000}), "the flag blocks every combining job");
+  full.clear();
+  check(!full.sticky() && full.regions().empty(), "HARQ_CTRL[0] empties the table and clears the flag");
+  check(!full.blocks_combine({0x30000, 0x31000}), "nothing blocks after the clear");
+
+  // A split finds room left by a trim of the same clean only if the entry was free before
+  HarqState seven;
+  for (uint64_t i = 0; i < 7; ++i) seven.poison({0x10000 * i, 0x10000 * i + 0x1000});
+  seven.release_covered({0x20400, 0x20800});
+  check(!seven.sticky() && seven.regions().size() == HarqState::kEntries, "the eighth entry takes the upper part");
+
+  // Overflow by a ninth poisoning
+  HarqState overflow;
+  for (uint64_t i = 0; i < HarqState::kEntries + 1; ++i) overflow.poison({0x10000 * i, 0x10000 * i + 0x1000});
+  check(overflow.sticky() && overflow.regions().size() == HarqState::kEntries, "a ninth region is not recorded");
+}
+
+void check_write_back_poisoning() {
+  using namespace sfec;
+
+  // BG1 Z=16, one block of 832 HARQ bytes, inside a larger poisoned region
+  Model block;
+  DecodeDescriptor desc;
+  desc.tbs = 320;
+  desc.base_graph = 0;
+  desc.qm = 4;
+  desc.layers = 1;
+  desc.max_iter = 2;
+  desc.harq_writeback = true;
+  desc.coded_bits = 1200;
+  desc.llr_addr = 0x1000;
+  desc.out_addr = 0x8000;
+  desc.harq_addr = 0x100000;
+  const std::vector<int8_t> llrs(desc.coded_bits, 20);
+  block.memory.write(desc.llr_addr, reinterpret_cast<const uint8_t*>(llrs.data()), llrs.size());
+  const Region own{0x100000, 0x100000 + 832};
+
+  JobErrors aborted;
+  aborted.llr_read = true;
+  const auto first = desc.pack();
+  JobResult result = block.run_job(RingLdpcDecode, first.data(), 0, aborted);
+  check(result.status == Status::AxiError && result.poisoned, "an aborted write-back job poisons its region");
+  check(table(block.harq) == Entries{{own.begin, own.end}}, "the aborted job's region is its whole stride");
+
+  DecodeDescriptor retransmission = desc;
+  retransmission.rv = 2;
+  retransmission.harq_combine = true;
+  retransmission.harq_span = 1056;
+  const auto second = retransmission.pack();
+  result = block.run_job(RingLdpcDecode, second.data(), 1);
+  check(result.status == Status::HarqDep && result.writes.empty() && !result.poisoned,
+        "a retransmission on the poisoned region is HARQ_DEP and writes nothing");
+  check(table(block.harq).size() == 1, "a HARQ_DEP job changes no entry");
+
+  // A combining write-back without errors leaves the table alone
+  block.harq.clear();
+  block.harq.poison({0x0FF000, 0x100040});
+  DecodeDescriptor other = retransmission;
+  other.harq_addr = 0x100400;
+  const auto third = other.pack();
+  result = block.run_job(RingLdpcDecode, third.data(), 2);
+  check(result.status != Status::HarqDep && !result.poisoned && table(block.harq).size() == 1,
+        "a clean combining write-back neither poisons nor clears");
+
+  // A clean first transmission trims the larger region around it
+  block.harq.poison({0x0FF000, 0x120000});
+  result = block.run_job(RingLdpcDecode, first.data(), 3);
+  check(result.status != Status::AxiError && !result.poisoned, "the clean first transmission does not poison");
+  check(table(block.harq) == Entries{{0x0FF000, own.begin}, {0x0FF000, own.begin}, {own.end, 0x120000}},
+        "the clean job trims the small region and splits the larger one");
+  result = block.run_job(RingLdpcDecode, second.data(), 4);
+  check(result.status != Status::HarqDep, "the retransmission then combines");
+}
+
 }  // namespace
 
 int main() {
@@ -121,6 +247,9 @@ int main() {
   uint8_t payload[8];
   block.memory.read(desc.out_addr + desc.tbs / 8 - 4, payload, 8);
   check(payload[3] == 0 && payload[4] == 0 && payload[5] == 0, "payload bytes written, nothing after them");
+
+  check_poison_table();
+  check_write_back_poisoning();
 
   std::printf("%d passed, %d failed\n", passes, failures);
   return failures == 0 ? 0 : 1;

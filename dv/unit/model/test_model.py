@@ -576,8 +576,8 @@ def test_job_semantics():
 
     desc, _ = zero_tb_job(sim, 2000, 0, flags=dict(harq_writeback=True), harq_addr=region0 + 0x40)
     result = sim.run_job(desc, errors=model.ERROR_PAYLOAD_WRITE)
-    check(result["status"] == 3 and not result["poisoned"] and sim.harq_regions() == [(region0, region0 + region_size)],
-          "payload write error after a whole write-back poisons nothing, partial cover clears nothing")
+    check(result["status"] == 3 and not result["poisoned"] and sim.harq_regions() == [(region0, region0 + 0x40)],
+          "payload write error after a whole write-back poisons nothing, and the write-back trims the entry's end")
 
     desc, _ = zero_tb_job(sim, 2000, 0, flags=dict(harq_combine=True, harq_writeback=True, harq_span=100),
                           harq_addr=0x3000000)
