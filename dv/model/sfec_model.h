@@ -308,7 +308,7 @@ class HarqState {
   const std::vector<Region>& regions() const { return regions_; }
   bool blocks_combine(const Region& region) const;  // sticky, or overlaps a poisoned region
   void poison(const Region& region);
-  void release_covered(const Region& region);
+  void release_covered(const Region& region);  // clean write-back drops, trims or splits
   void clear();  // HARQ_CTRL[0]
 
  private:

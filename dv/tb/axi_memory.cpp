@@ -76,6 +76,23 @@ void AxiMemory::check_windows(const WriteBurst& burst) {
   }
 }
 
+// B RESPONSE HOLDS
+bool AxiMemory::b_held(const WriteBurst& burst) {
+  bool held = false;
+  for (auto& hold : b_holds) {
+    if (hold.released || (hold.id >= 0 && hold.id != burst.id)) continue;
+    if (!hold.range.overlaps(burst.address, burst.address + 64ull * burst.beats)) continue;
+    if (hold.release && hold.release()) {
+      hold.released = true;
+      hold.release_cycle = sim_.cycle;
+      continue;
+    }
+    hold.held++;
+    held = true;
+  }
+  return held;
+}
+
 // WRITE ASSEMBLY
 void AxiMemory::match_writes() {
   while (!aw_pending_.empty() && !w_bursts_.empty()) {
@@ -139,7 +156,7 @@ void AxiMemory::drive() {
   if (!bvalid_ && sim_.chance(config.bvalid)) {
     std::vector<int> ready;
     for (auto& [id, queue] : write_queues_)
-      if (!queue.empty() && queue.front().ready_cycle <= sim_.cycle) ready.push_back(id);
+      if (!queue.empty() && queue.front().ready_cycle <= sim_.cycle && !b_held(queue.front())) ready.push_back(id);
     if (!ready.empty()) {
       if (config.reorder) {
         b_id_ = ready[sim_.uniform(0, ready.size() - 1)];
@@ -182,6 +199,7 @@ void AxiMemory::sample() {
                   (unsigned long long)lo);
     }
     burst.resp = inject(false, burst.id, burst.address, burst.beats);
+    if (on_read_issue) on_read_issue(burst.id, burst.address, burst.beats);
     burst.data = mem_.bytes(burst.address, 64ull * burst.beats);
     if (burst.resp)
       for (auto& byte : burst.data) byte = uint8_t(sim_.rng());

@@ -105,4 +105,5 @@ void grant_encode(Env& env, Job& job);
 void check_encode(Env& env, Job& job, const Completion& completion);
 
 int run_test(Env& env, const std::string& name);
+bool run_harq_test(Env& env, const std::string& name);  // harq_tests.cpp
 extern const std::vector<std::string> kTestNames;

@@ -142,6 +142,17 @@ struct Trap {
   std::string what;
 };
 
+// B responses of writes to the range are held until the release condition turns true.
+// Later bursts of the same ID wait behind a held one, as AXI orders B responses per ID.
+struct BHold {
+  Range range;
+  int id = -1;
+  std::function<bool()> release;
+  bool released = false;
+  uint64_t held = 0;  // cycles in which a ready burst waited
+  uint64_t release_cycle = 0;
+};
+
 struct WriteWindow {
   Range range;
   int id = 0;
@@ -194,8 +205,10 @@ class AxiMemory : public Agent {
   std::vector<Trap> traps;
   std::vector<WriteWindow> windows;
   std::vector<WriteWindow> read_windows;
+  std::vector<BHold> b_holds;
   std::function<void(const ErrorRule&, bool write, int id, uint64_t address, int beats)> on_error;
   std::function<void(int id, uint64_t address, int beats)> on_write_issue;
+  std::function<void(int id, uint64_t address, int beats)> on_read_issue;
   std::function<void(const WriteBurst& burst)> on_write_done;
 
   uint64_t reads = 0;
@@ -209,6 +222,7 @@ class AxiMemory : public Agent {
   void check_traps(bool write, int id, uint64_t lo, uint64_t hi);
   void check_windows(const WriteBurst& burst);
   void match_writes();
+  bool b_held(const WriteBurst& burst);
 
   Sim& sim_;
   Memory& mem_;

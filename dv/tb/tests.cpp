@@ -820,6 +820,7 @@ int run_test(Env& env, const std::string& name) {
       entry.run(env);
       return 0;
     }
+  if (run_harq_test(env, name)) return 0;
   printf("FAIL %s: no such test\n", name.c_str());
   return 1;
 }

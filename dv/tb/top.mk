@@ -23,6 +23,10 @@ TOPTB_LIST := \
   penc-a:331 penc-al:332 penc-pbch:333 penc-rnti:334 penc-e:335 penc-invalid:336 \
   penc-err-write:337 penc-reset-mid:338 penc-mix:339
 
+# HARQ poison table order and trimming, and retransmission throughput
+TOPTB_LIST += harq-ring-order:146 harq-trim:147 harq-trim-edges:148 harq-split-sticky:149 \
+  throughput-retx1:150 throughput-z96:151 throughput-combine:152
+
 TOPTB_NAMES   := $(foreach t,$(TOPTB_LIST),$(firstword $(subst :, ,$(t))))
 TOPTB_TARGETS := $(addprefix test-top-,$(TOPTB_NAMES))
 toptb_seed     = $(lastword $(subst :, ,$(filter $(1):%,$(TOPTB_LIST))))

@@ -322,6 +322,8 @@ def build(case_path, out_dir):
                                        seed=int(fields.get("seed", 1)), coded=None)
         elif kind == "sync":
             lines.append("sync")
+        elif kind == "area":
+            processes[fields["name"]] = dict(addr=image.harq_region(int(fields["size"], 0)), span=0)
         elif kind == "raw":
             trap = [image.trap() for _ in range(3)]
             harq = trap[2] + int(fields.get("harq_offset", 0))
@@ -369,6 +371,10 @@ def job_line(fields, tbs, processes, image, out_dir):
         proc_name = fields.get("proc", fields["name"])
         size = 64 * p["c"] * stride_beats(p)
         proc = processes.get(proc_name)
+        if proc is None and "base" in fields:
+            # A process placed at an offset inside another, so that regions overlap in part
+            proc = dict(addr=processes[fields["base"]]["addr"] + int(fields.get("offset", "0"), 0), span=0)
+            processes[proc_name] = proc
         if proc is None:
             proc = dict(addr=image.harq_region(max(size, int(fields.get("region", 0)))), span=0)
             processes[proc_name] = proc
@@ -386,7 +392,8 @@ def job_line(fields, tbs, processes, image, out_dir):
                 stride=stride_beats(p), new_span=expected_span, tb_file=tb["file"],
                 expect_ok=int(fields.get("expect_ok", 0)))
     consumed = {"kind", "name", "tb", "qm", "layers", "rv", "g", "lbrm", "tbs_lbrm", "combine", "writeback",
-                "proc", "span", "seed", "noise", "snr", "scale", "iter", "et", "expect_ok", "region", "fails"}
+                "proc", "span", "seed", "noise", "snr", "scale", "iter", "et", "expect_ok", "region", "fails",
+                "base", "offset"}
     keys.update({k: v for k, v in fields.items() if k not in consumed})
     return "job " + " ".join(f"{k}={v}" for k, v in keys.items())
 

@@ -1,0 +1,234 @@
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+
+#include "env.h"
+#include "sfec_regs.h"
+
+namespace {
+
+Range llr_range(Job& job) { return {job.key("llr_addr"), job.key("llr_addr") + job.key("g")}; }
+Range harq_range(Job& job) {
+  return {job.key("harq_addr"), job.key("harq_addr") + 64 * job.key("stride") * job.key("c")};
+}
+
+void start(Env& env, int size_log2 = 4) {
+  env.boot();
+  env.setup_rings(size_log2);
+  env.load_case(env.case_dir);
+}
+
+void add_error(Env& env, bool write, int id, Range range, int owner, int skip = 0) {
+  ErrorRule rule;
+  rule.write = write;
+  rule.id = id;
+  rule.range = range;
+  rule.owner = owner;
+  rule.skip = skip;
+  env.axi.errors.push_back(rule);
+}
+
+void require_hit(Env& env) {
+  for (auto& rule : env.axi.errors)
+    if (rule.hits == 0) env.sim.fail("an injected error never matched a transaction; the test did not exercise it");
+}
+
+bool starts_with(const std::string& text, const char* prefix) { return text.rfind(prefix, 0) == 0; }
+
+// Jobs named bad* get a HARQ write error and must fail, probe* and dep* must be HARQ_DEP.
+void mark_jobs(Env& env) {
+  for (auto& job : env.jobs) {
+    if (starts_with(job->name, "bad")) {
+      job->expect_status = SFEC_STATUS_AXI_ERROR;
+      add_error(env, true, 1, harq_range(*job), job->id, int(job->key("err_skip")));
+    }
+    if (starts_with(job->name, "probe") || starts_with(job->name, "dep")) job->expect_status = SFEC_STATUS_HARQ_DEP;
+  }
+}
+
+std::vector<Job*> jobs_between(Env& env, int first, int last) {
+  std::vector<Job*> list;
+  for (auto& job : env.jobs)
+    if (job->id >= first && job->id < last) list.push_back(job.get());
+  return list;
+}
+
+void check_sticky(Env& env, bool expected, const char* when) {
+  bool flag = env.regs.read(SFEC_STATUS) & SFEC_STATUS_POISON;
+  if (flag != env.harq.sticky())
+    env.sim.fail("STATUS[4] is %d %s, the model's sticky flag is %d", flag, when, env.harq.sticky());
+  if (flag != expected) env.sim.fail("STATUS[4] is %d %s, the test expects %d", flag, when, expected);
+}
+
+// POISON TABLE ORDER AND TRIMMING
+// The writer's HARQ write-back waits for its B responses until the failed job's LLR error has
+// been answered and 3,000 cycles have passed, so the failed job's poisoning is decided first.
+void test_ring_order(Env& env) {
+  start(env);
+  Job& writer = env.job("writer");
+  Job& bad = env.job("bad");
+  Job& dep = env.job("dep");
+  bad.expect_status = SFEC_STATUS_AXI_ERROR;
+  dep.expect_status = SFEC_STATUS_HARQ_DEP;
+  add_error(env, false, 1, llr_range(bad), bad.id);
+
+  BHold hold;
+  hold.range = harq_range(writer);
+  hold.id = 1;
+  uint64_t error_seen = 0;
+  hold.release = [&env, &bad, &error_seen] {
+    if (!bad.errors.llr_read) return false;
+    if (error_seen == 0) error_seen = env.sim.cycle;
+    return env.sim.cycle >= error_seen + 3000;
+  };
+  env.axi.b_holds.push_back(hold);
+
+  env.run(env.sim.watchdog);
+  require_hit(env);
+  const BHold& held = env.axi.b_holds.front();
+  if (held.held == 0) env.sim.fail("no B response of job %s was held", writer.name.c_str());
+  if (!held.released) env.sim.fail("the hold on job %s was never released", writer.name.c_str());
+  if (writer.done_cycle < held.release_cycle || bad.done_cycle < held.release_cycle)
+    env.sim.fail("job %s or %s completed before the writer's B responses were let go", writer.name.c_str(),
+                 bad.name.c_str());
+  env.sim.note("B responses of job %s held for %llu ready cycles, let go at cycle %llu, %llu cycles after the "
+               "LLR error of job %s",
+               writer.name.c_str(), (unsigned long long)held.held, (unsigned long long)held.release_cycle,
+               (unsigned long long)(held.release_cycle - error_seen), bad.name.c_str());
+  check_sticky(env, false, "at the end");
+  env.finish();
+}
+
+void test_trim(Env& env) {
+  start(env);
+  mark_jobs(env);
+  env.run(env.sim.watchdog);
+  require_hit(env);
+  check_sticky(env, false, "at the end");
+  env.finish();
+}
+
+void test_split_sticky(Env& env) {
+  start(env);
+  mark_jobs(env);
+  int split = env.job("split").id;
+  int dep = env.job("dep").id;
+  int clear = env.job("clear").id;
+
+  env.run_jobs(jobs_between(env, 0, split), env.sim.watchdog);
+  require_hit(env);
+  if (env.harq.regions().size() != sfec::HarqState::kEntries)
+    env.sim.fail("the model holds %zu poisoned entries where the test needs a full table", env.harq.regions().size());
+  check_sticky(env, false, "with eight entries");
+
+  env.run_jobs(jobs_between(env, split, dep), env.sim.watchdog);
+  check_sticky(env, true, "after a split with the table full");
+
+  env.run_jobs(jobs_between(env, dep, clear), env.sim.watchdog);
+  env.regs.write(SFEC_HARQ_CTRL, 1);
+  env.harq.clear();
+  check_sticky(env, false, "after HARQ_CTRL[0]");
+
+  env.run_jobs(jobs_between(env, clear, int(env.jobs.size())), env.sim.watchdog);
+  check_sticky(env, false, "at the end");
+  env.finish();
+}
+
+// THROUGHPUT OF RETRANSMISSIONS
+// The first transmissions fill the soft buffers and are not timed. The counters are cleared
+// before the retransmissions are posted.
+void test_retx_throughput(Env& env) {
+  start(env, 5);
+  env.set_memory_throughput();
+  env.doorbell_batch = 32;
+  std::vector<Job*> fill, timed;
+  for (auto& job : env.jobs) (job->key("combine") ? timed : fill).push_back(job.get());
+  if (fill.empty() || timed.empty()) env.sim.fail("the case needs first transmissions and combining jobs");
+  env.run_jobs(fill, env.sim.watchdog);
+
+  uint64_t blocks = 0;
+  double info_bits = 0;
+  for (Job* job : timed) {
+    uint64_t count = job->key("c");
+    uint64_t b = job->key("tbs") + (job->key("tbs") > 3824 ? 24 : 16);
+    // Information bits of a block: K' less its CB CRC, or the TB size when C = 1
+    info_bits += count > 1 ? double(b) : double(job->key("tbs"));
+    blocks += count;
+  }
+  uint32_t decoded_before = env.regs.read(SFEC_BLOCKS_DECODED);
+
+  // Window in which an engine can hold a block of the timed jobs
+  uint64_t first_llr = 0, last_payload = 0;
+  env.axi.on_read_issue = [&](int id, uint64_t, int) {
+    if (id == 1 && first_llr == 0) first_llr = env.sim.cycle;
+  };
+  auto done_before = env.axi.on_write_done;
+  env.axi.on_write_done = [&](const WriteBurst& burst) {
+    if (burst.id == 2) last_payload = env.sim.cycle;
+    done_before(burst);
+  };
+
+  env.regs.write(SFEC_PERF_CTRL, 1);
+  uint64_t clear_cycle = env.sim.cycle;
+  env.run_jobs(timed, env.sim.watchdog);
+  uint32_t cycles = env.regs.read(SFEC_CYCLE_COUNT);
+  uint32_t busy0 = env.regs.read(SFEC_ENGINE0_BUSY);
+  uint32_t busy1 = env.regs.read(SFEC_ENGINE1_BUSY);
+  uint32_t decoded = env.regs.read(SFEC_BLOCKS_DECODED);
+  env.axi.on_read_issue = nullptr;
+  env.axi.on_write_done = done_before;
+
+  double gbps = info_bits * 333e6 / cycles / 1e9;
+  double pct0 = 100.0 * busy0 / cycles, pct1 = 100.0 * busy1 / cycles;
+  const char* name = env.sim.test_name.c_str();
+  printf("%s %llu blocks after %u fill blocks, %u cycles, %.0f cycles per block\n", name, (unsigned long long)blocks,
+         decoded_before, cycles, double(cycles) / blocks);
+  printf("%s decoded %.3f Gb/s at 333 MHz\n", name, gbps);
+  printf("%s engine 0 busy %.1f%%, engine 1 busy %.1f%% (target >= 85%% each, stalled read-out not counted)\n", name,
+         pct0, pct1);
+  if (decoded != blocks) env.sim.fail("BLOCKS_DECODED is %u after %llu blocks", decoded, (unsigned long long)blocks);
+
+  // An engine holds a block only after the block's first LLR read was issued and before the
+  // last payload write was answered.
+  if (first_llr == 0 || last_payload < first_llr) env.sim.fail("no LLR read or payload write in the timed run");
+  uint64_t window = last_payload - std::max(first_llr, clear_cycle);
+  printf("%s busy bound %llu cycles from the first LLR read to the last payload write\n", name,
+         (unsigned long long)window);
+  if (busy0 > window || busy1 > window)
+    env.sim.fail("an engine counts %u busy cycles, more than the %llu cycles in which it can hold a block",
+                 std::max(busy0, busy1), (unsigned long long)window);
+  env.finish();
+  if (!(pct0 >= 85.0 && pct1 >= 85.0)) {
+    printf("FAIL %s: engine busy below 85%%\n", name);
+    fflush(stdout);
+    std::_Exit(1);
+  }
+}
+
+struct Entry {
+  const char* name;
+  std::function<void(Env&)> run;
+  uint64_t watchdog;
+};
+
+const std::vector<Entry> kHarqTests = {
+    {"harq-ring-order", test_ring_order, 600000},
+    {"harq-trim", test_trim, 1000000},
+    {"harq-trim-edges", test_trim, 1000000},
+    {"harq-split-sticky", test_split_sticky, 1000000},
+    {"throughput-retx1", test_retx_throughput, 1500000},
+    {"throughput-z96", test_retx_throughput, 1500000},
+    {"throughput-combine", test_retx_throughput, 1500000},
+};
+
+}  // namespace
+
+bool run_harq_test(Env& env, const std::string& name) {
+  for (auto& entry : kHarqTests)
+    if (name == entry.name) {
+      env.sim.watchdog = entry.watchdog;
+      entry.run(env);
+      return true;
+    }
+  return false;
+}
