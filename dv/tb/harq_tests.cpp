@@ -184,7 +184,7 @@ void test_retx_throughput(Env& env) {
   printf("%s %llu blocks after %u fill blocks, %u cycles, %.0f cycles per block\n", name, (unsigned long long)blocks,
          decoded_before, cycles, double(cycles) / blocks);
   printf("%s decoded %.3f Gb/s at 333 MHz\n", name, gbps);
-  printf("%s engine 0 busy %.1f%%, engine 1 busy %.1f%% (target >= 85%% each, stalled read-out not counted)\n", name,
+  printf("%s engine 0 busy %.1f%%, engine 1 busy %.1f%% (target >= 85%% each)\n", name,
          pct0, pct1);
   if (decoded != blocks) env.sim.fail("BLOCKS_DECODED is %u after %llu blocks", decoded, (unsigned long long)blocks);
 
