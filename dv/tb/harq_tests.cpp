@@ -61,40 +61,59 @@ void check_sticky(Env& env, bool expected, const char* when) {
 }
 
 // POISON TABLE ORDER AND TRIMMING
-// The writer's HARQ write-back waits for its B responses until the failed job's LLR error has
-// been answered and 3,000 cycles have passed, so the failed job's poisoning is decided first.
+// Each writer's HARQ write-back waits for its B responses until the failed job of its round
+// has had its LLR error answered and a round-dependent delay has passed, so the failed job's
+// poisoning is decided first. The delays span a release right behind the error to one long
+// after the failed job's own release.
 void test_ring_order(Env& env) {
   start(env);
-  Job& writer = env.job("writer");
-  Job& bad = env.job("bad");
-  Job& dep = env.job("dep");
-  bad.expect_status = SFEC_STATUS_AXI_ERROR;
-  dep.expect_status = SFEC_STATUS_HARQ_DEP;
-  add_error(env, false, 1, llr_range(bad), bad.id);
+  static constexpr uint64_t kDelays[] = {3000, 400, 40, 1500, 0};
+  int rounds = 0;
+  std::vector<uint64_t> error_seen(env.jobs.size(), 0);
+  std::vector<uint64_t> first_ready(env.jobs.size(), 0);
+  for (auto& job : env.jobs) {
+    if (!starts_with(job->name, "writer")) continue;
+    std::string round = job->name.substr(6);
+    Job& bad = env.job("bad" + round);
+    env.job("dep" + round).expect_status = SFEC_STATUS_HARQ_DEP;
+    bad.expect_status = SFEC_STATUS_AXI_ERROR;
+    add_error(env, false, 1, llr_range(bad), bad.id);
 
-  BHold hold;
-  hold.range = harq_range(writer);
-  hold.id = 1;
-  uint64_t error_seen = 0;
-  hold.release = [&env, &bad, &error_seen] {
-    if (!bad.errors.llr_read) return false;
-    if (error_seen == 0) error_seen = env.sim.cycle;
-    return env.sim.cycle >= error_seen + 3000;
-  };
-  env.axi.b_holds.push_back(hold);
+    BHold hold;
+    hold.range = harq_range(*job);
+    hold.id = 1;
+    uint64_t delay = kDelays[rounds % 5];
+    uint64_t* seen = &error_seen[bad.id];
+    uint64_t* ready = &first_ready[bad.id];
+    // The hold is asked only while one of its bursts is ready, so the first call marks one
+    // held burst, and a release in a later cycle keeps it held for at least that cycle.
+    hold.release = [&env, &bad, seen, ready, delay] {
+      if (*ready == 0) *ready = env.sim.cycle;
+      if (!bad.errors.llr_read) return false;
+      if (*seen == 0) *seen = env.sim.cycle;
+      return env.sim.cycle > *ready && env.sim.cycle >= *seen + delay;
+    };
+    env.axi.b_holds.push_back(hold);
+    rounds++;
+  }
+  if (rounds == 0) env.sim.fail("the case has no writer job");
 
   env.run(env.sim.watchdog);
   require_hit(env);
-  const BHold& held = env.axi.b_holds.front();
-  if (held.held == 0) env.sim.fail("no B response of job %s was held", writer.name.c_str());
-  if (!held.released) env.sim.fail("the hold on job %s was never released", writer.name.c_str());
-  if (writer.done_cycle < held.release_cycle || bad.done_cycle < held.release_cycle)
-    env.sim.fail("job %s or %s completed before the writer's B responses were let go", writer.name.c_str(),
-                 bad.name.c_str());
-  env.sim.note("B responses of job %s held for %llu ready cycles, let go at cycle %llu, %llu cycles after the "
-               "LLR error of job %s",
-               writer.name.c_str(), (unsigned long long)held.held, (unsigned long long)held.release_cycle,
-               (unsigned long long)(held.release_cycle - error_seen), bad.name.c_str());
+  for (auto& hold : env.axi.b_holds) {
+    Job* writer = nullptr;
+    for (auto& job : env.jobs)
+      if (starts_with(job->name, "writer") && harq_range(*job).lo == hold.range.lo) writer = job.get();
+    Job& bad = env.job("bad" + writer->name.substr(6));
+    if (hold.held == 0) env.sim.fail("no B response of job %s was held", writer->name.c_str());
+    if (!hold.released) env.sim.fail("the hold on job %s was never released", writer->name.c_str());
+    if (writer->done_cycle < hold.release_cycle || bad.done_cycle < hold.release_cycle)
+      env.sim.fail("job %s or %s completed before the writer's B responses were let go", writer->name.c_str(),
+                   bad.name.c_str());
+    env.sim.note("B responses of job %s held for %llu ready cycles, let go %llu cycles after the hold saw the LLR error of job %s",
+                 writer->name.c_str(), (unsigned long long)hold.held,
+                 (unsigned long long)(hold.release_cycle - error_seen[bad.id]), bad.name.c_str());
+  }
   check_sticky(env, false, "at the end");
   env.finish();
 }
@@ -212,7 +231,7 @@ struct Entry {
 };
 
 const std::vector<Entry> kHarqTests = {
-    {"harq-ring-order", test_ring_order, 600000},
+    {"harq-ring-order", test_ring_order, 1000000},
     {"harq-trim", test_trim, 1000000},
     {"harq-trim-edges", test_trim, 1000000},
     {"harq-split-sticky", test_split_sticky, 1000000},
