@@ -29,6 +29,7 @@ module sfec_ldctl
   logic       [ NumEngines-1:0] release_bank;
 
   logic       [ NumEngines-1:0] engine_busy;
+  logic       [ NumEngines-1:0] engine_working;
 
   sfec_ldctl_dispatch #(
       .Lanes(Lanes)
@@ -79,6 +80,7 @@ module sfec_ldctl
       .eng          (eng0),
       .hd           (hd0),
       .busy         (engine_busy[0]),
+      .working      (engine_working[0]),
       .done         (engine_done[0])
   );
 
@@ -101,10 +103,13 @@ module sfec_ldctl
       .eng          (eng1),
       .hd           (hd1),
       .busy         (engine_busy[1]),
+      .working      (engine_working[1]),
       .done         (engine_done[1])
   );
 
   // STATUS
+  // The busy counters leave out cycles in which a decoded block waits for room in the
+  // output buffer
   // Both engines can finish in one cycle; the second pulse follows a cycle later.
   logic [1:0] done_count;
   logic [1:0] done_total;
@@ -117,7 +122,7 @@ module sfec_ldctl
       status.blocks_done <= 1'b0;
       done_count         <= '0;
     end else begin
-      status.engine_busy <= engine_busy;
+      status.engine_busy <= engine_working;
       status.blocks_done <= (done_total != '0);
       done_count         <= (done_total != '0) ? done_total - 1'b1 : '0;
     end

@@ -24,6 +24,7 @@ module sfec_ldctl_engine
            sfec_eng_if.ctl                     eng,
            sfec_hd_if.source                   hd,
     output logic                               busy,
+    output logic                               working,
     output logic                               done
 );
 
@@ -95,7 +96,8 @@ module sfec_ldctl_engine
       .result_index     (result_index),
       .result_iterations(result_iterations),
       .result_converged (result_converged),
-      .busy             (busy)
+      .busy             (busy),
+      .working          (working)
   );
 
   // CRC CHECK

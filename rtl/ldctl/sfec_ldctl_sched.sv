@@ -54,7 +54,8 @@ module sfec_ldctl_sched
     output logic       [CbIndexWidth-1:0] result_index,
     output logic       [   IterWidth-1:0] result_iterations,
     output logic                          result_converged,
-    output logic                          busy
+    output logic                          busy,
+    output logic                          working
 );
 
   localparam int unsigned WriteToReadStages = 4;
@@ -88,6 +89,7 @@ module sfec_ldctl_sched
 
   assign block_take = (state == SCHED_IDLE) && block_valid;
   assign busy = (state != SCHED_IDLE);
+  assign working = busy && !((state == SCHED_SELECT) && !out_free);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
