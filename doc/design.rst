@@ -225,29 +225,45 @@ sfec_ldrr
 
 The store has two halves, so one block accumulates while the previous one is read
 out. A half is busy from the start of its block's accumulation to its last read-out
-beat. A read error seen up to the end of a block is ORed into that block's
+beat.
+
+A copy of every block command goes to the HARQ unit when the fetch takes it, and the
+fetch takes a command only when the HARQ unit has room for the copy. Up to eight
+blocks lie between the fetch and the read-out, so the HARQ unit sees each command
+several blocks before its llr beats. A read error seen up to the end of a block is ORed into that block's
 ``abort``.
 
 sfec_harq
 ---------
 
-- Front (``sfec_harq_front``). At a block's first beat the front stalls until the
-  block can be set up. The first block of a combining job waits until no older
-  interlock entry overlaps its region, and its poison check then sees the outcome of
-  those writes. Blocks that combine and write back are read in batches (below).
-  The front decides HARQ_DEP, combining and write-back for the block and queues a
-  read run, unless the block was read ahead, and a write run at the block's stride.
-  For every beat it then plans the lanes that add a stored value, the lanes that go
-  to write-back and the filler lanes, tracking the position column by column without
-  a multiply.
+The unit sees every block twice. Rate recovery hands over the block command when it
+starts the block's llr reads, several blocks ahead of its llr beats, and the front
+decides the block from this early command. The llr beats then follow with the same
+command, in the same order.
+
+- Front (``sfec_harq_front``). Early commands wait in a 4-entry queue, which keeps
+  the decision logic off the path back into rate recovery. The head is looked at for
+  one cycle, so that the interlock and poison results for its region are registered,
+  and decided in the next cycle or later. The first block of a combining job waits
+  until no older interlock entry overlaps its region and no poison update is in
+  progress, and its poison check then sees the outcome of those writes. The decision
+  gives HARQ_DEP, combining and write-back for the block, queues its read run unless
+  it was read ahead, and goes to an 8-entry decision queue. Blocks that combine and
+  write back are read in batches (below).
+- Stream. At a block's first llr beat the front waits for the block's decision and,
+  when it writes back, for a slot in the write run queue. It then queues the write
+  run and, for every beat, plans the lanes that add a stored value, the lanes that
+  go to write-back and the filler lanes, tracking the position column by column
+  without a multiply.
 - Merge (``sfec_harq_merge``). A window of two stored beats yields 32 values of 6
   bits at a running bit offset. They are added with saturation, fillers are forced
   to +31 and the beat leaves through a skid register. Write-back values are packed
   into a 704-bit register that emits a beat every 512 bits. After the block's last
   beat a tail state writes the remaining beats, zero past the span, and drops
   unused stored beats.
-- Reader (``sfec_harq_reader``). Bursts are requested against 128 beats of credit
-  in a RAM FIFO, so read data never waits.
+- Reader (``sfec_harq_reader``). Bursts are requested against 256 beats of credit
+  in a RAM FIFO, so read data never waits. The buffer holds two blocks of 113 beats,
+  so the next block's stored values are in flight while the current one is merged.
 - Writer (``sfec_harq_writer``). Beats wait in a 1,024-beat RAM FIFO and write runs
   in a 16-entry queue. An AW is offered only when all its beats are buffered and
   fewer than 32 bursts await B. For a block that combines, no write burst is offered
@@ -256,14 +272,38 @@ sfec_harq
   job are dropped unless already presented on AW, and a 4-entry queue of taken
   bursts replays or discards their beats in order.
 - Track (``sfec_harq_track``). One interlock entry per job tag holds the job's whole
-  HARQ region. It is made when the first block of a write-back job is set up, unless
-  the job is skipped or HARQ_DEP, and released once the job's last block has left
-  and every write run and burst of the job is acknowledged. One entry is released a
-  cycle, lowest tag first. A release of a job in error puts its region in the
-  8-entry poison table, or sets the sticky flag when the table is full. A clean
-  release of a write-back job that did not combine clears the poison entries inside
-  its region (interface specification, section HARQ span and write-back). Job events
-  leave one a cycle, errors and HARQ_DEP ahead of HARQ_DONE.
+  HARQ region. It is made when the first block of a write-back job is decided,
+  also when that block is skipped or aborted, and not for HARQ_DEP. It is released
+  once the job's last block has left, every write run and burst of the job is
+  acknowledged and every older entry that overlapped it when it was made has been
+  released. Job events leave one a cycle, errors and HARQ_DEP ahead of HARQ_DONE.
+
+Poison table
+~~~~~~~~~~~~
+
+Tags wrap, so the tag number says nothing about age. When an entry is made, the
+overlapping entries already in the table are recorded as its blockers, and a
+release clears its bit in every blocker set. An entry is released only with an empty
+blocker set, so the poison decisions of jobs on one process take effect in ring
+order whatever order their B responses come in.
+
+A release is applied to the poison table in the next cycle, one release at a time.
+
+- A job in error adds its region to a free entry, or sets the sticky flag when the
+  table is full.
+- A clean write-back job that did not combine drops the entries inside its region
+  and trims those it overlaps at one end. An entry that holds the region strictly
+  inside keeps its lower part and gives its upper part to a free entry. Without a
+  free entry it stays whole and the sticky flag is set.
+- Splits take one cycle each, lowest entry first, and the update stays in progress
+  until none is left. Entries dropped in a cycle are free for the split in the same
+  cycle.
+- ``HARQ_CTRL[0]`` empties the table and clears the flag. An update applied in the
+  same cycle acts on the emptied table.
+
+While a release or an update is in progress, the front's older-overlap result stays
+set, so a combining first block never reads the table before an older decision has
+taken effect. A clean job that combined changes nothing and is not applied.
 
 Batches
 ~~~~~~~
@@ -275,11 +315,10 @@ block at 200-cycle latency, while the two engines need a block every 412 cycles 
 the throughput conditions. We therefore read the blocks of a job that combines and
 writes back in batches.
 
-- The block that opens a batch requests its own stored beats. The front then reads
-  ahead: it requests the stored beats of the job's following blocks at the next
-  strides, before their llr beats arrive, as fast as the reader takes runs. The
-  reader's 128-beat credit keeps this about one block ahead of the merge, which
-  covers the read latency.
+- The block that opens a batch requests its own stored beats when it is decided.
+  The front then reads ahead: it requests the stored beats of the job's following
+  blocks at the next strides, before their commands arrive, as fast as the reader
+  takes runs. The reader's credit keeps this about two blocks ahead of the merge.
 - The batch closes when the next block would not fit: the job's last block has been
   read, the batch holds 16 blocks, or the write buffer could not take the write-back
   of one more block. A job in error reads no further ahead, so its batch closes too.
@@ -287,14 +326,20 @@ writes back in batches.
   the last read of the batch has returned. The writer keeps the closed batches in
   order with their block counts and releases one once that many blocks have had
   their reads answered.
-- A block whose stored beats were read ahead needs only a write run slot at its
-  first beat. Any other block that reads (the one that opens the next batch of the
-  job, say) waits until every write of its job is acknowledged.
+- A block whose stored beats were read ahead needs nothing more to be decided. A
+  later block that opens the next batch of its job waits until the job's earlier
+  blocks have streamed and every write of the job is acknowledged. Without the first
+  condition its early read would withdraw the release of writes not yet queued, and
+  two batches of one job would share the write buffer.
+
+Reads of other jobs and of combine-only jobs need no turn. The first block of the
+next job is decided, and its stored beats requested, while the previous block is
+still merged, so single-block retransmissions and combine-only TBs pay the read
+latency only where the reader's credit runs out.
 
 A batch never holds more write beats than the buffer, so the merge of a batch is
 never blocked by its own held writes, and the beats of older batches drain on their
-own. Different jobs use different processes, so the next job's reads go ahead while
-the previous job's write-back drains.
+own.
 
 The buffer holds 1,024 beats. A turn inside a job costs the drain of the batch's
 write-back, a write response and a read latency. For four 297-beat blocks at
@@ -302,9 +347,8 @@ write-back, a write response and a read latency. For four 297-beat blocks at
 870 if no turn fell inside them. A turn is hidden only where it falls between jobs,
 since the next job's reads overlap it, so the buffer is sized to hold a whole TB of
 the throughput conditions. There a block writes 113 beats, and the eight blocks of a
-TB form one batch. A TB with more blocks than a batch (ten or more such blocks, or four at the
-largest stride of 297 beats) pays the turn inside the TB. The retransmission run
-(``make test-top-throughput-retx``) reaches 6.64 Gb/s with both engines 97.5% busy.
+TB form one batch. A TB with more blocks than a batch (ten or more such blocks, or
+four at the largest stride of 297 beats) pays the turn inside the TB.
 
 sfec_ldctl
 ----------
@@ -345,7 +389,9 @@ sfec_ldctl
   column. x^Z is formed at set-up by square-and-multiply, one bit of Z a cycle.
 - Output buffer (``sfec_ldctl_out``). It holds 22 columns of all lanes, written by
   the read-out and streamed to ``sfec_tbcrc`` 64 bits a beat.
-- ``ENGINE0_BUSY`` and ``ENGINE1_BUSY`` count the cycles the scheduler is not idle.
+- ``ENGINE0_BUSY`` and ``ENGINE1_BUSY`` count the cycles the scheduler is not idle,
+  except those in which a decoded block waits for room in the output buffer before
+  its read-out. The dispatch still sees such an engine as busy.
 
 sfec_ldcore
 -----------

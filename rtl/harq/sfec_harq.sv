@@ -5,6 +5,7 @@ module sfec_harq
 (
     input logic                 clk,
     input logic                 rst_n,
+          sfec_cb_if.sink       cb_next,
           sfec_llr_if.sink      llr_in,
           sfec_llr_if.source    llr_out,
           sfec_dma_rd_if.client harq_rd,
@@ -23,9 +24,11 @@ module sfec_harq
   logic         [NumJobs-1:0] job_writes_busy;
   logic         [NumJobs-1:0] job_read_error;
   logic         [NumJobs-1:0] job_error;
+  logic                       start_valid;
+  job_tag_t                   start_job;
+  logic                       start_abort;
   logic                       block_valid;
   job_tag_t                   block_job;
-  logic                       block_first;
   logic                       block_abort;
   logic                       dep_valid;
   logic                       alloc_valid;
@@ -71,6 +74,7 @@ module sfec_harq
   sfec_harq_front u_front (
       .clk               (clk),
       .rst_n             (rst_n),
+      .cb_next           (cb_next),
       .llr_in            (llr_in),
       .query_job         (query_job),
       .query_start       (query_start),
@@ -82,13 +86,15 @@ module sfec_harq
       .job_read_error    (job_read_error),
       .job_error         (job_error),
       .batch_held        (batch_held),
-      .block_valid       (block_valid),
-      .block_job         (block_job),
-      .block_first       (block_first),
-      .block_abort       (block_abort),
-      .dep_valid         (dep_valid),
+      .start_valid       (start_valid),
+      .start_job         (start_job),
+      .start_abort       (start_abort),
       .alloc_valid       (alloc_valid),
       .alloc_combine     (alloc_combine),
+      .block_valid       (block_valid),
+      .block_job         (block_job),
+      .block_abort       (block_abort),
+      .dep_valid         (dep_valid),
       .batch_start_valid (batch_start_valid),
       .batch_start_job   (batch_start_job),
       .batch_close_valid (batch_close_valid),
@@ -176,13 +182,15 @@ module sfec_harq
       .job_writes_busy  (job_writes_busy),
       .job_read_error   (job_read_error),
       .job_error        (job_error),
-      .block_valid      (block_valid),
-      .block_job        (block_job),
-      .block_first      (block_first),
-      .block_abort      (block_abort),
-      .dep_valid        (dep_valid),
+      .start_valid      (start_valid),
+      .start_job        (start_job),
+      .start_abort      (start_abort),
       .alloc_valid      (alloc_valid),
       .alloc_combine    (alloc_combine),
+      .block_valid      (block_valid),
+      .block_job        (block_job),
+      .block_abort      (block_abort),
+      .dep_valid        (dep_valid),
       .write_run_valid  (write_run_valid),
       .last_valid       (last_valid),
       .last_job         (last_job),

@@ -4,12 +4,10 @@ module sfec_harq_chk
 (
     input logic                                            clk,
     input logic                                            rst_n,
-    input logic                                            llr_in_valid,
-    input logic                                            llr_in_ready,
-    input logic                                            llr_in_sop,
-    // Only the HARQ fields of the input command are checked
+    // Only the job and HARQ fields of the commands are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input cb_cmd_t                                         llr_in_cmd,
+    input cb_cmd_t                                         next_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                            llr_out_valid,
     input logic                                            llr_out_ready,
@@ -49,7 +47,14 @@ module sfec_harq_chk
     input dma_tag_t                                        b_tag,
     input logic                                            evt_valid,
     input job_tag_t                                        evt_job,
-    input job_event_e                                      evt_code
+    input job_event_e                                      evt_code,
+    input logic                                            next_valid,
+    input logic                                            next_ready,
+    input logic                                            block_go,
+    input job_tag_t                                        decision_job,
+    input logic                                            decision_valid,
+    input logic                                            poison_apply,
+    input logic                                            older_overlap
 );
 
   localparam int unsigned MaxWrites = 64;
@@ -257,7 +262,9 @@ module sfec_harq_chk
   job_tag_t               out_job;
   logic                   out_last;
 
-  assign in_first = llr_in_valid && llr_in_ready && llr_in_sop && llr_in_cmd.first;
+  // A job opens with its first early command, since its stored beats may be read before
+  // its first llr beat
+  assign in_first = next_valid && next_ready && next_cmd.first;
   assign out_end  = llr_out_valid && llr_out_ready && llr_out_eop;
   assign out_job  = llr_out_sop ? llr_out_cmd.job : out_job_q;
   assign out_last = llr_out_sop ? llr_out_cmd.last : out_last_q;
@@ -276,7 +283,7 @@ module sfec_harq_chk
       done_q     <= '0;
     end else begin
       for (int unsigned job = 0; job < NumJobs; job++) begin
-        if (in_first && (llr_in_cmd.job == job_tag_t'(job))) begin
+        if (in_first && (next_cmd.job == job_tag_t'(job))) begin
           job_open_q[job] <= 1'b1;
           last_out_q[job] <= 1'b0;
           done_q[job]     <= 1'b0;
@@ -337,7 +344,7 @@ module sfec_harq_chk
 
   a_tag_free_at_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_first |-> (job_writes_q[llr_in_cmd.job] == '0))
+      in_first |-> (job_writes_q[next_cmd.job] == '0))
   else $error("job tag reused while its HARQ writes are outstanding");
 
   // READS AFTER WRITES
@@ -366,18 +373,20 @@ module sfec_harq_chk
   job_tag_t                                reader_job;
   logic                                    read_conflict;
 
-  assign in_sop = llr_in_valid && llr_in_ready && llr_in_sop;
-  assign in_beats = sfec_harq_pkg::span_beats(llr_in_cmd.stored_span);
-  assign in_region.start = llr_in_cmd.harq_addr[AddrWidth-1:BeatBytesLog2];
-  assign in_region.finish = llr_in_cmd.harq_region_end[AddrWidth-1:BeatBytesLog2];
-  assign in_reads = llr_in_cmd.harq_combine && !llr_in_cmd.skip && (in_beats != '0);
+  // Stored beats are read from the block's early command on, so the ranges are taken from
+  // the command queue rather than from the llr stream
+  assign in_sop = next_valid && next_ready;
+  assign in_beats = sfec_harq_pkg::span_beats(next_cmd.stored_span);
+  assign in_region.start = next_cmd.harq_addr[AddrWidth-1:BeatBytesLog2];
+  assign in_region.finish = next_cmd.harq_region_end[AddrWidth-1:BeatBytesLog2];
+  assign in_reads = next_cmd.harq_combine && !next_cmd.skip && (in_beats != '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_range_valid_q <= '0;
       order_q <= 0;
-    end else if (in_sop && llr_in_cmd.first) begin
-      read_range_valid_q[llr_in_cmd.job] <= in_reads;
+    end else if (in_sop && next_cmd.first) begin
+      read_range_valid_q[next_cmd.job] <= in_reads;
       if (in_reads) begin
         order_q <= order_q + 1;
       end
@@ -385,14 +394,14 @@ module sfec_harq_chk
   end
 
   always_ff @(posedge clk) begin
-    if (in_sop && llr_in_cmd.first) begin
-      job_region_q[llr_in_cmd.job] <= in_region;
+    if (in_sop && next_cmd.first) begin
+      job_region_q[next_cmd.job] <= in_region;
     end
-    if (in_sop && llr_in_cmd.first && in_reads) begin
-      read_range_q[llr_in_cmd.job]  <= in_region;
-      read_stride_q[llr_in_cmd.job] <= BeatAddrWidth'(sfec_harq_pkg::span_beats(llr_in_cmd.ncb));
-      read_beats_q[llr_in_cmd.job]  <= in_beats;
-      read_order_q[llr_in_cmd.job]  <= order_q;
+    if (in_sop && next_cmd.first && in_reads) begin
+      read_range_q[next_cmd.job]  <= in_region;
+      read_stride_q[next_cmd.job] <= BeatAddrWidth'(sfec_harq_pkg::span_beats(next_cmd.ncb));
+      read_beats_q[next_cmd.job]  <= in_beats;
+      read_order_q[next_cmd.job]  <= order_q;
     end
   end
 
@@ -447,6 +456,20 @@ module sfec_harq_chk
       batch_open |-> (32'(batch_beats) <= sfec_harq_pkg::WriteBufferBeats))
   else $error("HARQ batch holds more write-back beats than the write buffer");
 
+  // EARLY DECISIONS
+  a_decision_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) block_go |-> decision_valid)
+  else $error("HARQ block streamed without its decision");
+
+  a_decision_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_go |-> (decision_job == llr_in_cmd.job))
+  else $error("HARQ decision taken for another block than the one streamed");
+
+  a_apply_seen :
+  assert property (@(posedge clk) disable iff (!rst_n) poison_apply |=> older_overlap)
+  else $error("HARQ poison update not visible as an older overlap");
+
   a_done_after_writes :
   assert property (@(posedge clk) disable iff (!rst_n)
       evt_valid && (evt_code == EVT_HARQ_DONE) |-> (job_writes_q[evt_job] == '0))
@@ -457,9 +480,6 @@ endmodule
 bind sfec_harq sfec_harq_chk u_harq_chk (
     .clk              (clk),
     .rst_n            (rst_n),
-    .llr_in_valid     (llr_in.valid),
-    .llr_in_ready     (llr_in.ready),
-    .llr_in_sop       (llr_in.sop),
     .llr_in_cmd       (llr_in.cmd),
     .llr_out_valid    (llr_out.valid),
     .llr_out_ready    (llr_out.ready),
@@ -499,5 +519,13 @@ bind sfec_harq sfec_harq_chk u_harq_chk (
     .b_tag            (harq_wr.b_tag),
     .evt_valid        (evt.valid),
     .evt_job          (evt.job),
-    .evt_code         (evt.code)
+    .evt_code         (evt.code),
+    .next_valid       (cb_next.valid),
+    .next_ready       (cb_next.ready),
+    .next_cmd         (cb_next.cmd),
+    .block_go         (u_front.go),
+    .decision_job     (u_front.decision_head.job),
+    .decision_valid   (u_front.decision_valid),
+    .poison_apply     (u_track.apply_valid_q),
+    .older_overlap    (u_track.older_overlap)
 );

@@ -3,7 +3,9 @@ package sfec_harq_pkg;
   import sfec_pkg::*;
 
   // BUFFERS AND LIMITS
-  localparam int unsigned ReadBufferBeats = 128;
+  // Two blocks of 113 beats at Z = 384, so the next block's stored values are in flight
+  // while the current block is merged
+  localparam int unsigned ReadBufferBeats = 256;
   // The write-back of a batch of combining blocks is held until the last read of the
   // batch is answered, so the buffer holds a whole batch. 1,024 beats take the eight
   // 113-beat blocks of a 9,600-position TB at Z = 384 as one batch, and three blocks of

@@ -18,14 +18,18 @@ module sfec_harq_track
     output logic       [NumJobs-1:0] job_read_error,
     output logic       [NumJobs-1:0] job_error,
 
-    // BLOCK SET-UP
-    input logic     block_valid,
-    input job_tag_t block_job,
-    input logic     block_first,
-    input logic     block_abort,
-    input logic     dep_valid,
+    // JOB START
+    input logic     start_valid,
+    input job_tag_t start_job,
+    input logic     start_abort,
     input logic     alloc_valid,
     input logic     alloc_combine,
+
+    // BLOCK STREAM
+    input logic     block_valid,
+    input job_tag_t block_job,
+    input logic     block_abort,
+    input logic     dep_valid,
     input logic     write_run_valid,
 
     // BLOCK END
@@ -82,52 +86,60 @@ module sfec_harq_track
   logic     [         NumJobs-1:0] pending_done_q;
 
   region_t                         query_region;
+  logic     [         NumJobs-1:0] query_overlap_q;
+  logic                            older_q;
+  logic     [         NumJobs-1:0] blockers_q         [      NumJobs];
   logic     [         NumJobs-1:0] releasable;
   logic     [         NumJobs-1:0] release_onehot;
   logic                            release_any;
   job_tag_t                        release_job;
+
+  // POISON UPDATE
   logic     [   PoisonEntries-1:0] poison_free_onehot;
-  logic     [   PoisonEntries-1:0] poison_covered;
-  logic                            poison_insert;
-  logic                            poison_wipe;
+  logic                            apply_valid_q;
+  logic                            apply_insert_q;
+  region_t                         apply_region_q;
 
   assign query_region = '{start: query_start, finish: query_end};
 
   // QUERY
+  // A release or table update in progress counts as an older overlap, so the poison check
+  // of a waiting block never sees the table before a released entry has taken effect.
   always_ff @(posedge clk) begin
-    logic older;
     logic hit;
-    older = 1'b0;
-    hit   = 1'b0;
+    logic [NumJobs-1:0] overlap;
+    hit = 1'b0;
     for (int unsigned job = 0; job < NumJobs; job++) begin
-      if (entry_valid_q[job] && (job_tag_t'(job) != query_job) && overlaps(
-              entry_region_q[job], query_region
-          )) begin
-        older = 1'b1;
-      end
+      overlap[job] = entry_valid_q[job] && (job_tag_t'(job) != query_job) &&
+          overlaps(entry_region_q[job], query_region);
     end
     for (int unsigned slot = 0; slot < PoisonEntries; slot++) begin
       if (poison_valid_q[slot] && overlaps(poison_region_q[slot], query_region)) begin
         hit = 1'b1;
       end
     end
-    older_overlap <= older;
+    query_overlap_q <= overlap;
+    older_q <= (overlap != '0) || release_any || apply_valid_q;
     poison_hit <= hit;
   end
 
+  assign older_overlap = older_q;
   assign poison_sticky = sticky_q;
   assign job_read_error = read_error_q;
   assign job_error = error_q;
 
+  // RELEASE
+  // An entry leaves only after every older entry that overlapped it when it was made, so
+  // poison decisions take effect in ring order whatever order the B responses come in.
+  // Tags wrap, so age is kept as a blocker set per entry rather than read from the tag.
   always_comb begin
     for (int unsigned job = 0; job < NumJobs; job++) begin
       job_writes_busy[job] = (runs_q[job] != '0) || (outstanding_q[job] != '0);
-      releasable[job] = entry_valid_q[job] && last_passed_q[job] && !job_writes_busy[job];
+      releasable[job] = entry_valid_q[job] && last_passed_q[job] && !job_writes_busy[job] &&
+          ((blockers_q[job] & entry_valid_q) == '0) && !apply_valid_q;
     end
   end
 
-  // RELEASE
-  // One entry leaves per cycle, the lowest job tag first
   always_comb begin
     release_onehot = releasable & (~releasable + 1'b1);
     release_any = (releasable != '0);
@@ -139,46 +151,139 @@ module sfec_harq_track
     end
   end
 
-  always_comb begin
-    poison_free_onehot = ~poison_valid_q & (poison_valid_q + 1'b1);
-    for (int unsigned slot = 0; slot < PoisonEntries; slot++) begin
-      poison_covered[slot] = poison_valid_q[slot] &&
-          (poison_region_q[slot].start >= entry_region_q[release_job].start) &&
-          (poison_region_q[slot].finish <= entry_region_q[release_job].finish);
+  always_ff @(posedge clk) begin
+    for (int unsigned job = 0; job < NumJobs; job++) begin
+      if (alloc_valid && (start_job == job_tag_t'(job))) begin
+        blockers_q[job] <= query_overlap_q & ~release_onehot;
+      end else begin
+        blockers_q[job] <= blockers_q[job] & ~release_onehot;
+      end
     end
   end
 
-  assign poison_insert = release_any && error_q[release_job];
-  assign poison_wipe   = release_any && !error_q[release_job] && !entry_combine_q[release_job];
+  // POISON TABLE
+  // A released entry is applied one cycle later. A clean write-back may have to split
+  // several entries that hold its region strictly inside, one a cycle, so the update stays
+  // until no such entry is left or its split budget is spent. The budget is the number of
+  // entries free before the update, so an entry dropped by the same write-back never
+  // takes an upper part.
+  localparam int unsigned BudgetWidth = $clog2(PoisonEntries + 1);
 
+  logic                        apply_first_q;
+  logic    [  BudgetWidth-1:0] split_budget_q;
+  logic    [  BudgetWidth-1:0] split_budget;
+  logic    [PoisonEntries-1:0] covered;
+  logic    [PoisonEntries-1:0] lower_cut;
+  logic    [PoisonEntries-1:0] upper_cut;
+  logic    [PoisonEntries-1:0] splitting;
+  logic    [PoisonEntries-1:0] split_onehot;
+  logic    [PoisonEntries-1:0] free_onehot;
+  logic    [PoisonEntries-1:0] table_valid;
+  logic                        split_now;
+  logic                        split_more;
+  logic                        split_blocked;
+  region_t                     split_upper;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < PoisonEntries; slot++) begin
+      logic below;
+      logic above;
+      below = poison_region_q[slot].start < apply_region_q.start;
+      above = poison_region_q[slot].finish > apply_region_q.finish;
+      covered[slot] = poison_valid_q[slot] && !below && !above;
+      lower_cut[slot] = poison_valid_q[slot] && below && !above &&
+          overlaps(poison_region_q[slot], apply_region_q);
+      upper_cut[slot] = poison_valid_q[slot] && !below && above &&
+          overlaps(poison_region_q[slot], apply_region_q);
+      splitting[slot] = poison_valid_q[slot] && below && above;
+    end
+    split_onehot = splitting & (~splitting + 1'b1);
+    table_valid  = poison_valid_q & ~covered;
+    free_onehot  = ~table_valid & (table_valid + 1'b1);
+    split_budget = split_budget_q;
+    if (apply_first_q) begin
+      split_budget = '0;
+      for (int unsigned slot = 0; slot < PoisonEntries; slot++) begin
+        split_budget = split_budget + BudgetWidth'(!poison_valid_q[slot]);
+      end
+    end
+    split_now = (splitting != '0) && (split_budget != '0);
+    split_more = (splitting & ~split_onehot) != '0;
+    split_blocked = (splitting != '0) && (split_budget == '0);
+    split_upper = '{start: apply_region_q.finish, finish: '0};
+    for (int unsigned slot = 0; slot < PoisonEntries; slot++) begin
+      if (split_onehot[slot]) begin
+        split_upper.finish = poison_region_q[slot].finish;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      apply_first_q <= 1'b0;
+    end else begin
+      apply_first_q <= release_any;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      apply_valid_q <= 1'b0;
+    end else if (release_any) begin
+      apply_valid_q <= error_q[release_job] || !entry_combine_q[release_job];
+    end else if (apply_valid_q && (apply_insert_q || poison_clear || !split_now || !split_more)) begin
+      apply_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (release_any) begin
+      apply_insert_q <= error_q[release_job];
+      apply_region_q <= entry_region_q[release_job];
+    end
+    split_budget_q <= split_budget - BudgetWidth'(split_now);
+  end
+
+  // A decision applied in the cycle of a clear acts on the emptied table
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       poison_valid_q <= '0;
       sticky_q <= 1'b0;
-    end else begin
-      if (poison_clear) begin
-        poison_valid_q <= '0;
-        sticky_q <= 1'b0;
-      end else if (poison_wipe) begin
-        poison_valid_q <= poison_valid_q & ~poison_covered;
+    end else if (poison_clear) begin
+      poison_valid_q <= (apply_valid_q && apply_insert_q) ? PoisonEntries'(1) : '0;
+      sticky_q <= 1'b0;
+    end else if (apply_valid_q && apply_insert_q) begin
+      if (poison_free_onehot != '0) begin
+        poison_valid_q <= poison_valid_q | poison_free_onehot;
+      end else begin
+        sticky_q <= 1'b1;
       end
-      // A region poisoned in the cycle of a clear is kept
-      if (poison_insert) begin
-        if (poison_clear) begin
-          poison_valid_q <= PoisonEntries'(1);
-        end else if (poison_free_onehot != '0) begin
-          poison_valid_q <= poison_valid_q | poison_free_onehot;
-        end else begin
-          sticky_q <= 1'b1;
-        end
+    end else if (apply_valid_q) begin
+      poison_valid_q <= table_valid | (split_now ? free_onehot : '0);
+      if (split_blocked) begin
+        sticky_q <= 1'b1;
       end
     end
   end
 
+  always_comb begin
+    poison_free_onehot = ~poison_valid_q & (poison_valid_q + 1'b1);
+  end
+
   always_ff @(posedge clk) begin
     for (int unsigned slot = 0; slot < PoisonEntries; slot++) begin
-      if (poison_insert && (poison_clear ? (slot == 0) : poison_free_onehot[slot])) begin
-        poison_region_q[slot] <= entry_region_q[release_job];
+      if (apply_valid_q && apply_insert_q) begin
+        if (poison_clear ? (slot == 0) : poison_free_onehot[slot]) begin
+          poison_region_q[slot] <= apply_region_q;
+        end
+      end else if (apply_valid_q && !poison_clear) begin
+        if (lower_cut[slot] || (split_now && split_onehot[slot])) begin
+          poison_region_q[slot].finish <= apply_region_q.start;
+        end else if (upper_cut[slot]) begin
+          poison_region_q[slot].start <= apply_region_q.finish;
+        end else if (split_now && free_onehot[slot]) begin
+          poison_region_q[slot] <= split_upper;
+        end
       end
     end
   end
@@ -198,10 +303,10 @@ module sfec_harq_track
     end else begin
       for (int unsigned job = 0; job < NumJobs; job++) begin
         logic starting;
-        starting = block_valid && block_first && (block_job == job_tag_t'(job));
+        starting = start_valid && (start_job == job_tag_t'(job));
 
         if (starting) begin
-          error_q[job] <= block_abort;
+          error_q[job] <= start_abort;
           read_error_q[job] <= 1'b0;
           write_error_q[job] <= 1'b0;
           last_passed_q[job] <= 1'b0;
@@ -224,7 +329,7 @@ module sfec_harq_track
           end
         end
 
-        if (block_valid && alloc_valid && (block_job == job_tag_t'(job))) begin
+        if (alloc_valid && (start_job == job_tag_t'(job))) begin
           entry_valid_q[job] <= 1'b1;
         end else if (release_onehot[job]) begin
           entry_valid_q[job] <= 1'b0;
@@ -242,7 +347,7 @@ module sfec_harq_track
 
   always_ff @(posedge clk) begin
     for (int unsigned job = 0; job < NumJobs; job++) begin
-      if (block_valid && alloc_valid && (block_job == job_tag_t'(job))) begin
+      if (alloc_valid && (start_job == job_tag_t'(job))) begin
         entry_region_q[job]  <= query_region;
         entry_combine_q[job] <= alloc_combine;
       end

@@ -8,6 +8,7 @@ module sfec_ldrr
     input logic                 clk,
     input logic                 rst_n,
           sfec_cb_if.sink       cb,
+          sfec_cb_if.source     cb_next,
           sfec_dma_rd_if.client llr_rd,
           sfec_llr_if.source    llr_out,
           sfec_evt_if.source    evt
@@ -32,6 +33,16 @@ module sfec_ldrr
   logic         beat_ready;
   ldrr_beat_t   beat;
 
+  // A copy of each command goes to the HARQ unit as its llr reads start, several blocks
+  // ahead of its read-out, so that the stored values can be fetched in time
+  logic         job_room;
+  logic         job_push;
+
+  assign job_room = job_ready && cb_next.ready;
+  assign job_push = job_valid && cb_next.ready;
+  assign cb_next.valid = job_valid && job_ready;
+  assign cb_next.cmd = job.cmd;
+
   sfec_ldrr_fetch #(
       .BufferBeats(BufferBeats)
   ) u_fetch (
@@ -41,7 +52,7 @@ module sfec_ldrr
       .llr_rd      (llr_rd),
       .evt         (evt),
       .job_valid   (job_valid),
-      .job_ready   (job_ready),
+      .job_ready   (job_room),
       .job         (job),
       .record_valid(record_in_valid),
       .record_ready(record_in_ready),
@@ -111,7 +122,7 @@ module sfec_ldrr
   ) u_jobs (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (job_valid),
+      .in_valid (job_push),
       .in_ready (job_ready),
       .in_data  (job),
       .out_valid(queued_valid),

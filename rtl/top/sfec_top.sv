@@ -135,6 +135,7 @@ module sfec_top
   sfec_dma_wr_if wr_penc ();
 
   sfec_cb_if cb ();
+  sfec_cb_if cb_next ();
   sfec_llr_if llr_recovered ();
   sfec_llr_if llr_combined ();
   sfec_hd_if hd0 ();
@@ -200,6 +201,7 @@ module sfec_top
       .clk    (clk),
       .rst_n  (rst_n),
       .cb     (cb),
+      .cb_next(cb_next),
       .llr_rd (rd_llr),
       .llr_out(llr_recovered),
       .evt    (evt_llr)
@@ -208,6 +210,7 @@ module sfec_top
   sfec_harq u_harq (
       .clk    (clk),
       .rst_n  (rst_n),
+      .cb_next(cb_next),
       .llr_in (llr_recovered),
       .llr_out(llr_combined),
       .harq_rd(rd_harq),

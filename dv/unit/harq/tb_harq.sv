@@ -15,6 +15,7 @@ module tb_harq;
     if (errors < 100000) $display("FAIL [%0d]: %s", cycle, message);
   endtask
 
+  sfec_cb_if cb_next ();
   sfec_llr_if llr_in ();
   sfec_llr_if llr_out ();
   sfec_dma_rd_if rd ();
@@ -25,6 +26,7 @@ module tb_harq;
   sfec_harq u_dut (
       .clk    (clk),
       .rst_n  (rst_n),
+      .cb_next(cb_next),
       .llr_in (llr_in),
       .llr_out(llr_out),
       .harq_rd(rd),
@@ -373,6 +375,52 @@ module tb_harq;
     return info + rows;
   endfunction
 
+  function automatic cb_cmd_t block_cmd(job_t job, int tag, int block);
+    cb_cmd_t cmd;
+    int stride = stride_beats(job.ncb);
+    longint block_base = job.base + longint'(block * stride);
+    cmd = '0;
+    cmd.job = job_tag_t'(tag);
+    cmd.index = CbIndexWidth'(block);
+    cmd.first = (block == 0);
+    cmd.last = (block == job.blocks - 1);
+    cmd.skip = job.skip;
+    cmd.abort = job.skip || (block == job.abort_block);
+    cmd.base_graph = job.bg2;
+    cmd.z = ZWidth'(job.z);
+    cmd.k_prime = KWidth'(job.k_prime);
+    cmd.k = KWidth'(job.bg2 ? 10 * job.z : 22 * job.z);
+    cmd.ncb = NcbWidth'(job.ncb);
+    cmd.harq_combine = job.combine;
+    cmd.harq_writeback = job.writeback;
+    cmd.stored_span = NcbWidth'(job.stored_span);
+    cmd.new_span = NcbWidth'(job.new_span);
+    cmd.harq_addr = addr_t'(block_base << 6);
+    cmd.harq_region_end = addr_t'((job.base + longint'(job.blocks * stride)) << 6);
+    return cmd;
+  endfunction
+
+  // EARLY COMMANDS
+  // The abort of an llr read error is known only when the block's beats go out, so the
+  // early command carries the planner's abort alone
+  cb_cmd_t early_queue[$];
+
+  initial begin
+    bit handed;
+    cb_next.valid = 0;
+    cb_next.cmd   = '0;
+    forever begin
+      @(negedge clk);
+      handed = cb_next.valid && cb_next.ready;
+      @(posedge clk);
+      #1;
+      if (!rst_n) early_queue.delete();
+      else if (handed) void'(early_queue.pop_front());
+      cb_next.valid = rst_n && (early_queue.size() != 0);
+      if (cb_next.valid) cb_next.cmd = early_queue[0];
+    end
+  end
+
   // DRIVER
   task automatic drive_beat(cb_cmd_t cmd, bit sop, bit eop, int column, int group, llr_group_t llr);
     while ($urandom_range(
@@ -442,29 +490,20 @@ module tb_harq;
       end
     end
 
+    // Every command of the job is handed over ahead of its llr beats
+    for (int block = 0; block < job.blocks; block++) begin
+      cb_cmd_t cmd;
+      cmd = block_cmd(job, tag, block);
+      cmd.abort = job.skip;
+      early_queue.push_back(cmd);
+    end
+
     for (int block = 0; block < job.blocks; block++) begin
       cb_cmd_t cmd;
       longint block_base = job.base + longint'(block * stride);
       int writeback_values[];
       writeback_values = new[job.new_span];
-      cmd = '0;
-      cmd.job = job_tag_t'(tag);
-      cmd.index = CbIndexWidth'(block);
-      cmd.first = (block == 0);
-      cmd.last = (block == job.blocks - 1);
-      cmd.skip = job.skip;
-      cmd.abort = job.skip || (block == job.abort_block);
-      cmd.base_graph = job.bg2;
-      cmd.z = ZWidth'(job.z);
-      cmd.k_prime = KWidth'(job.k_prime);
-      cmd.k = KWidth'(k);
-      cmd.ncb = NcbWidth'(job.ncb);
-      cmd.harq_combine = job.combine;
-      cmd.harq_writeback = job.writeback;
-      cmd.stored_span = NcbWidth'(job.stored_span);
-      cmd.new_span = NcbWidth'(job.new_span);
-      cmd.harq_addr = addr_t'(block_base << 6);
-      cmd.harq_region_end = addr_t'((job.base + longint'(job.blocks * stride)) << 6);
+      cmd = block_cmd(job, tag, block);
 
       for (int column = 0; column < columns; column++) begin
         for (int group = 0; group < groups; group++) begin
@@ -908,6 +947,95 @@ module tb_harq;
     watched_region = -1;
   endtask
 
+  // POISON ORDER AND TRIMMING
+  // B is a new TB inside A's region whose first block carries an llr read error. B has no
+  // writes and is done long before A's slow B responses, yet A's clean write-back must take
+  // effect first, so C, B's retransmission, fails HARQ_DEP.
+  task automatic poison_order(longint base);
+    int   first;
+    job_t job_a;
+    job_t job_b;
+    job_t job;
+    out_ready_pct = 100;
+    in_valid_pct = 100;
+    rd_ready_pct = 100;
+    wr_ready_pct = 100;
+    latency_min = 20;
+    latency_max = 40;
+    response_min = 900;
+    response_max = 1000;
+    first = jobs.size();
+    job_a = plain_job(0, 384, 1, base, 9600);
+    jobs.push_back(job_a);
+    job_b = plain_job(1, 16, 1, base, 400);
+    job_b.abort_block = 0;
+    job_b.expect_fail = 1;
+    jobs.push_back(job_b);
+    job = again(job_b, 400, 1);
+    job.expect_dep = 1;
+    jobs.push_back(job);
+    for (int index = first; index < jobs.size(); index++) run_job(index);
+    wait_idle(jobs.size() - 1);
+    response_min = 20;
+    response_max = 60;
+
+    // A clean first transmission on the process clears it
+    job = plain_job(0, 384, 1, base, 9600);
+    jobs.push_back(job);
+    jobs.push_back(again(job, 9600, 1));
+    for (int index = first + 3; index < jobs.size(); index++) run_job(index);
+    wait_idle(jobs.size() - 1);
+    check_jobs(first, jobs.size() - 1);
+  endtask
+
+  // A smaller clean TB trims a poisoned region at either end, or splits it in two
+  task automatic poison_trimming(longint base, longint split_base);
+    int first;
+    job_t job;
+    job_t part;
+    longint stride;
+    first = jobs.size();
+    stride = longint'(stride_beats(66 * 384));
+
+    // Four poisoned blocks, the first two written again cleanly, then blocks 3 and 4
+    job = plain_job(0, 384, 4, base, 9600);
+    job.expect_write_error = 1;
+    job.expect_fail = 1;
+    write_error_addr.push_back(base + 2 * stride + 1);
+    jobs.push_back(job);
+    part = plain_job(0, 384, 2, base, 9600);
+    jobs.push_back(part);
+    jobs.push_back(again(part, 9600, 1));
+    part = plain_job(0, 384, 2, base + 3 * stride, 9600);
+    jobs.push_back(part);
+    jobs.push_back(again(part, 9600, 0));
+    job = again(plain_job(0, 384, 1, base + 2 * stride, 9600), 9600, 0);
+    job.expect_dep = 1;
+    jobs.push_back(job);
+
+    // Blocks 1 and 2 of a poisoned four-block region written cleanly leave two entries
+    stride = longint'(stride_beats(50 * 16));
+    job = plain_job(1, 16, 4, split_base, 400);
+    job.expect_write_error = 1;
+    job.expect_fail = 1;
+    write_error_addr.push_back(split_base);
+    jobs.push_back(job);
+    part = plain_job(1, 16, 2, split_base + stride, 400);
+    jobs.push_back(part);
+    jobs.push_back(again(part, 400, 1));
+    job = again(plain_job(1, 16, 1, split_base, 400), 400, 0);
+    job.expect_dep = 1;
+    jobs.push_back(job);
+    job = again(plain_job(1, 16, 1, split_base + 3 * stride, 400), 400, 0);
+    job.expect_dep = 1;
+    jobs.push_back(job);
+
+    for (int index = first; index < jobs.size(); index++) run_job(index);
+    wait_idle(jobs.size() - 1);
+    check_jobs(first, jobs.size() - 1);
+    check_memory();
+  endtask
+
   // SEQUENCE
   initial begin
     int sticky_seen;
@@ -944,6 +1072,9 @@ module tb_harq;
     check_suppressed();
     if (!sticky_seen) fail("sticky flag never set");
     if (status.poison_sticky) fail("sticky flag still set after the clear");
+
+    poison_order(64'hA00000);
+    poison_trimming(64'hB00000, 64'hC00000);
 
     // Read error on the last stored burst of a block with the next job right behind
     read_error_own_job(64'h800000, 1, 0);
@@ -992,13 +1123,15 @@ module tb_harq;
       job_t job;
       out_ready_pct = 80;
       in_valid_pct = 85;
-      rd_ready_pct = 70;
       wr_ready_pct = 70;
       latency_min = 250;
       latency_max = 320;
       response_min = 400;
       response_max = 600;
       packed_at_last_read = 0;
+      // Stored beats are requested well ahead of the llr beats, so only a read port that
+      // rarely takes a request leaves the last read of a block behind its write-back
+      rd_ready_pct = 1;
       first = jobs.size();
       job = plain_job(0, 384, 2, 64'h400000, 66 * 384);
       jobs.push_back(job);
@@ -1009,6 +1142,7 @@ module tb_harq;
       wait_idle(jobs.size() - 1);
       check_jobs(first, jobs.size() - 1);
       check_memory();
+      rd_ready_pct = 70;
       $display("297-beat blocks: %0d write-back beats packed before a block's last read",
                packed_at_last_read);
       if (packed_at_last_read < 160) begin

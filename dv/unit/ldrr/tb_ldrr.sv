@@ -61,10 +61,16 @@ module tb_ldrr
   assign evt_job = evt.job;
   assign evt_code = evt.code;
 
+  // Commands handed on at the start of accumulation are taken at once
+  sfec_cb_if cb_next ();
+
+  assign cb_next.ready = 1'b1;
+
   sfec_ldrr u_dut (
       .clk    (clk),
       .rst_n  (rst_n),
       .cb     (cb),
+      .cb_next(cb_next),
       .llr_rd (llr_rd),
       .llr_out(llr_out),
       .evt    (evt)
