@@ -153,6 +153,32 @@ void test_split_sticky(Env& env) {
   env.finish();
 }
 
+// Each failing job's error rule is added just before it is posted, so that no earlier write
+// to an overlapping region takes the error.
+void test_table_random(Env& env) {
+  start(env);
+  std::vector<Job*> pending;
+  for (auto& job : env.jobs) {
+    if (!starts_with(job->name, "bad")) {
+      pending.push_back(job.get());
+      continue;
+    }
+    env.run_jobs(pending, env.sim.watchdog);
+    pending.clear();
+    job->expect_status = SFEC_STATUS_AXI_ERROR;
+    add_error(env, true, 1, harq_range(*job), job->id);
+    env.run_jobs({job.get()}, env.sim.watchdog);
+  }
+  env.run_jobs(pending, env.sim.watchdog);
+  require_hit(env);
+  check_sticky(env, env.harq.sticky(), "at the end");
+  int dependent = 0;
+  for (auto& job : env.jobs) dependent += int(job->record[0] >> 16 & 0xFF) == SFEC_STATUS_HARQ_DEP;
+  env.sim.note("%d HARQ_DEP completions, %zu poisoned entries left, sticky flag %d", dependent,
+               env.harq.regions().size(), env.harq.sticky());
+  env.finish();
+}
+
 // THROUGHPUT OF RETRANSMISSIONS
 // The first transmissions fill the soft buffers and are not timed. The counters are cleared
 // before the retransmissions are posted.
@@ -235,6 +261,7 @@ const std::vector<Entry> kHarqTests = {
     {"harq-trim", test_trim, 1000000},
     {"harq-trim-edges", test_trim, 1000000},
     {"harq-split-sticky", test_split_sticky, 1000000},
+    {"harq-table-random", test_table_random, 1500000},
     {"throughput-retx1", test_retx_throughput, 1500000},
     {"throughput-z96", test_retx_throughput, 1500000},
     {"throughput-combine", test_retx_throughput, 1500000},

@@ -24,7 +24,7 @@ TOPTB_LIST := \
   penc-err-write:337 penc-reset-mid:338 penc-mix:339
 
 # HARQ poison table order and trimming, and retransmission throughput
-TOPTB_LIST += harq-ring-order:146 harq-trim:147 harq-trim-edges:148 harq-split-sticky:149 \
+TOPTB_LIST += harq-ring-order:146 harq-trim:147 harq-trim-edges:148 harq-split-sticky:149 harq-table-random:153 \
   throughput-retx1:150 throughput-z96:151 throughput-combine:152
 
 TOPTB_NAMES   := $(foreach t,$(TOPTB_LIST),$(firstword $(subst :, ,$(t))))
