@@ -281,9 +281,9 @@ command, in the same order.
 Poison table
 ~~~~~~~~~~~~
 
-Tags wrap, so the tag number says nothing about age. When an entry is made, the
-overlapping entries already in the table are recorded as its blockers, and a
-release clears its bit in every blocker set. An entry is released only with an empty
+Tags wrap, so the tag number says nothing about age. When an interlock entry is
+made, the valid entries that overlap it are recorded as its blockers, and a release
+clears its bit in every blocker set. An entry is released only with an empty
 blocker set, so the poison decisions of jobs on one process take effect in ring
 order whatever order their B responses come in.
 
@@ -296,8 +296,8 @@ A release is applied to the poison table in the next cycle, one release at a tim
   inside keeps its lower part and gives its upper part to a free entry. Without a
   free entry it stays whole and the sticky flag is set.
 - Splits take one cycle each, lowest entry first, and the update stays in progress
-  until none is left. Entries dropped in a cycle are free for the split in the same
-  cycle.
+  until none is left. A clean job splits at most as many entries as were free
+  before its update, so an entry that it drops never takes an upper part.
 - ``HARQ_CTRL[0]`` empties the table and clears the flag. An update applied in the
   same cycle acts on the emptied table.
 
@@ -343,7 +343,7 @@ own.
 
 The buffer holds 1,024 beats. A turn inside a job costs the drain of the batch's
 write-back, a write response and a read latency. For four 297-beat blocks at
-200-cycle latencies ``make test-harq`` measures 1,148 cycles a block, against about
+200-cycle latencies ``make test-harq`` measures 1,062 cycles a block, against about
 870 if no turn fell inside them. A turn is hidden only where it falls between jobs,
 since the next job's reads overlap it, so the buffer is sized to hold a whole TB of
 the throughput conditions. There a block writes 113 beats, and the eight blocks of a

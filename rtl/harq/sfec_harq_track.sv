@@ -153,7 +153,9 @@ module sfec_harq_track
 
   always_ff @(posedge clk) begin
     for (int unsigned job = 0; job < NumJobs; job++) begin
-      if (alloc_valid && (start_job == job_tag_t'(job))) begin
+      if (!rst_n) begin
+        blockers_q[job] <= '0;
+      end else if (alloc_valid && (start_job == job_tag_t'(job))) begin
         blockers_q[job] <= query_overlap_q & ~release_onehot;
       end else begin
         blockers_q[job] <= blockers_q[job] & ~release_onehot;
