@@ -267,6 +267,9 @@ one target per test, each with its own seed.
   Traps fail the test on any access to a buffer the design must not touch, and
   ownership windows fail it on any write outside the buffers of posted jobs or on a
   read outside the buffers they read.
+  A hold keeps back the B responses of writes to a chosen range until a release
+  condition of the test turns true. Later writes of the same ID wait behind it, as
+  AXI orders B responses per ID.
 - ``AxiMonitor`` checks the memory port: VALID low in reset, RREADY and BREADY high
   outside it, payload stable while stalled, legal bursts (INCR, 64-byte beats, at
   most 16 beats, no 4 KB crossing, 40-bit addresses, IDs of this build), W beats
@@ -722,6 +725,36 @@ Test targets
        nothing
    * - ``test-top-rev2-rep-order``
      - saturating repetitions where the order of addition decides the sums
+   * - ``test-top-harq-ring-order``
+     - five rounds in which a Z = 384 write-back has its B responses held while a
+       Z = 16 TB inside its region fails its LLR read and writes nothing. The failed
+       TB's retransmission must be HARQ_DEP, a clean first transmission clears the
+       region and a later retransmission combines. The holds end 0 to 3,000 cycles
+       after the error, and the rounds make the interlock tags wrap.
+   * - ``test-top-harq-trim``
+     - a four-block TB poisoned by a HARQ write error, then a clean two-block TB on
+       the same process whose retransmission combines, while a retransmission on the
+       upper half of the old region stays HARQ_DEP
+   * - ``test-top-harq-trim-edges``
+     - clean TBs over the start, over the end and strictly inside a poisoned entry.
+       Their retransmissions combine, and probes on what is left stay HARQ_DEP.
+   * - ``test-top-harq-split-sticky``
+     - a clean TB strictly inside one of eight entries finds no free entry, so
+       ``STATUS[4]`` is set and every combining job is HARQ_DEP until
+       ``HARQ_CTRL[0]``, after which combining is normal
+   * - ``test-top-harq-table-random``
+     - 48 poisonings, clean first transmissions and combining jobs at random
+       overlapping offsets, with ``STATUS[4]`` checked against the model
+   * - ``test-top-throughput-retx1``
+     - 200 single-block retransmissions at Z = 384, each on its own process,
+       combining with write-back over values stored by an untimed first pass, at the
+       conditions of ``test-top-throughput``. It fails below 85% busy on either engine,
+       or when a busy count exceeds the cycles from the first LLR read of the timed jobs
+       to their last payload write.
+   * - ``test-top-throughput-z96``
+     - the same with 200 single-block retransmissions at Z = 96, packed four to a bank
+   * - ``test-top-throughput-combine``
+     - 25 combine-only TBs of eight blocks at Z = 384 after an untimed first pass
    * - ``test-top-enc-basic``
      - LDPC encode jobs on both graphs with one and several blocks, some with random
        reserved fields
