@@ -110,7 +110,8 @@ void test_ring_order(Env& env) {
     if (writer->done_cycle < hold.release_cycle || bad.done_cycle < hold.release_cycle)
       env.sim.fail("job %s or %s completed before the writer's B responses were let go", writer->name.c_str(),
                    bad.name.c_str());
-    env.sim.note("B responses of job %s held for %llu ready cycles, let go %llu cycles after the hold saw the LLR error of job %s",
+    env.sim.note("B responses of job %s held for %llu ready cycles, let go %llu cycles after the hold saw the LLR "
+                 "error of job %s",
                  writer->name.c_str(), (unsigned long long)hold.held,
                  (unsigned long long)(hold.release_cycle - error_seen[bad.id]), bad.name.c_str());
   }
