@@ -117,4 +117,5 @@ void encode_write_done(Env& env, const WriteBurst& burst);
 void encode_completion_issued(Env& env, Job& job);
 
 int run_test(Env& env, const std::string& name);
+bool run_harq_test(Env& env, const std::string& name);  // harq_tests.cpp
 extern const std::vector<std::string> kTestNames;
