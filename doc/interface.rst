@@ -775,8 +775,8 @@ covers:
 - an entry that the region overlaps at its start or its end keeps only the part
   outside the region;
 - an entry that holds the region strictly inside keeps both outer parts, the upper
-  one in a free entry of the table. Without a free entry the whole entry stays and
-  the sticky flag is set.
+  one in an entry that was free before this job's decision. Without such an entry the
+  whole entry stays and the sticky flag is set.
 
 A later job that combines from a region overlapping a poisoned one completes with
 HARQ_DEP. It reads and writes no HARQ data and writes no payload. The poison table
