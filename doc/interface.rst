@@ -155,7 +155,7 @@ Global registers
 
 An engine is busy in a cycle when it holds a block between the start of its first
 iteration and the end of its hard-decision read-out, except the cycles in which the
-read-out waits for room in the output buffer. A stalled engine is not busy.
+decoded block waits for room in the output buffer. A stalled engine is not busy.
 
 Ring registers
 ~~~~~~~~~~~~~~
