@@ -1,36 +1,67 @@
 # FORMAL
-# Each .sby job proves the properties of its wrappers. The same wrappers run in Verilator
-# under random stimulus, where their concurrent assertions are checked.
-FORMAL_DIR  := $(BUILD)/formal
-FORMAL_JOBS := fifo dma_read
-FORMAL_SIMS := fifo3 fifo4 skid ram_fifo dma_read
+# Each .sby job proves the properties of its wrapper. The same wrappers run in Verilator
+# under random stimulus, where their concurrent assertions are checked. A miter job
+# compares a unit with its planted-fault copy, which is written from dv/mutants/mutants.tsv.
+FORMAL_DIR     := $(BUILD)/formal
+FORMAL_TIMEOUT := 900
+FORMAL_JOBS    := fifo dma_read host_fetch host_cpl
+FORMAL_MITERS  := m33
+FORMAL_SIMS    := fifo3 fifo4 skid ram_fifo dma_read host_fetch host_cpl
+FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_JOBS) $(FORMAL_MITERS)) formal-sim
 
 FORMAL_FIFO_FILES := rtl/common/sfec_ram_1r1w.sv rtl/common/sfec_fifo.sv rtl/common/sfec_skid.sv \
   rtl/common/sfec_ram_fifo.sv dv/formal/sfec_fifo_formal.sv
-FORMAL_SIM_fifo3    := -GDesign='"fifo"' -GDepth=3 $(FORMAL_FIFO_FILES)
-FORMAL_SIM_fifo4    := -GDesign='"fifo"' -GDepth=4 $(FORMAL_FIFO_FILES)
-FORMAL_SIM_skid     := -GDesign='"skid"' -GDepth=2 $(FORMAL_FIFO_FILES)
-FORMAL_SIM_ram_fifo := -GDesign='"ram_fifo"' -GDepth=4 -GCapacity=7 -GMaxWait=2 $(FORMAL_FIFO_FILES)
-FORMAL_SIM_dma_read := rtl/pkg/sfec_pkg.sv rtl/common/sfec_ram_1r1w.sv rtl/common/sfec_skid.sv \
+FORMAL_HOST_FILES := rtl/pkg/sfec_pkg.sv rtl/host/sfec_host_pkg.sv rtl/intf/sfec_dma_rd_if.sv \
+  rtl/intf/sfec_dma_wr_if.sv rtl/intf/sfec_desc_if.sv rtl/intf/sfec_cpl_if.sv \
+  rtl/common/sfec_fifo.sv rtl/common/sfec_ram_1r1w.sv rtl/common/macros/fakeregfile_128x64.sv \
+  rtl/common/macros/fakeregfile_64x64.sv rtl/common/macros/fakeregfile_32x46.sv \
+  rtl/host/sfec_host_queue.sv rtl/host/sfec_host_fetch.sv rtl/host/sfec_host_cpl.sv
+FORMAL_SIM_fifo3      := -GDesign='"fifo"' -GDepth=3 $(FORMAL_FIFO_FILES)
+FORMAL_SIM_fifo4      := -GDesign='"fifo"' -GDepth=4 $(FORMAL_FIFO_FILES)
+FORMAL_SIM_skid       := -GDesign='"skid"' -GDepth=2 $(FORMAL_FIFO_FILES)
+FORMAL_SIM_ram_fifo   := -GDesign='"ram_fifo"' -GDepth=4 -GCapacity=7 -GMaxWait=2 $(FORMAL_FIFO_FILES)
+FORMAL_SIM_dma_read   := rtl/pkg/sfec_pkg.sv rtl/common/sfec_ram_1r1w.sv rtl/common/sfec_skid.sv \
   rtl/common/macros/fakeregfile_128x64.sv rtl/common/macros/fakeregfile_64x64.sv \
   rtl/common/macros/fakeregfile_32x46.sv rtl/dma/sfec_dma_arbiter.sv rtl/dma/sfec_dma_read.sv \
   dv/formal/sfec_dma_read_formal.sv
+FORMAL_SIM_host_fetch := $(FORMAL_HOST_FILES) dv/formal/sfec_host_fetch_formal.sv
+FORMAL_SIM_host_cpl   := $(FORMAL_HOST_FILES) dv/formal/sfec_host_cpl_formal.sv
 
-.PHONY: formal $(addprefix formal-,$(FORMAL_JOBS)) $(addprefix formal-sim-,$(FORMAL_SIMS))
+FORMAL_TOP_fifo3      := sfec_fifo_formal
+FORMAL_TOP_fifo4      := sfec_fifo_formal
+FORMAL_TOP_skid       := sfec_fifo_formal
+FORMAL_TOP_ram_fifo   := sfec_fifo_formal
+FORMAL_TOP_dma_read   := sfec_dma_read_formal
+FORMAL_TOP_host_fetch := sfec_host_fetch_formal
+FORMAL_TOP_host_cpl   := sfec_host_cpl_formal
 
-formal: $(addprefix formal-,$(FORMAL_JOBS)) $(addprefix formal-sim-,$(FORMAL_SIMS))
+.PHONY: formal formal-sim $(addprefix formal-,$(FORMAL_JOBS) $(FORMAL_MITERS)) \
+  $(addprefix formal-sim-,$(FORMAL_SIMS))
 
-# sby fails on a counterexample, an undecided proof and its own time-out alike
+formal: $(FORMAL_TARGETS)
+
+# sby fails on a counterexample, an undecided proof and a time-out alike
 $(addprefix formal-,$(FORMAL_JOBS)): formal-%:
 	@mkdir -p $(FORMAL_DIR)
-	cd dv/formal && sby -f --prefix $(abspath $(FORMAL_DIR))/$* $*.sby > $(abspath $(FORMAL_DIR))/$*.log 2>&1 \
-	  || { grep -E "summary|DONE|ERROR" $(FORMAL_DIR)/$*.log; exit 1; }
+	cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f --prefix $(abspath $(FORMAL_DIR))/$* $*.sby \
+	  > $(abspath $(FORMAL_DIR))/$*.log 2>&1 || { grep -E "summary|DONE|ERROR" $(FORMAL_DIR)/$*.log; exit 1; }
 	@grep -E "DONE|summary: (engine|successful)" $(FORMAL_DIR)/$*.log
+
+$(addprefix formal-,$(FORMAL_MITERS)): formal-m%:
+	@rm -rf $(FORMAL_DIR)/m$* && mkdir -p $(FORMAL_DIR)/m$*
+	$(PYTHON) dv/formal/mutant_copy.py M$* $(FORMAL_DIR)/m$*/mutant.sv
+	sed -e 's|^\.\./\.\./|$(CURDIR)/|' -e 's|^mutant\.sv|$(abspath $(FORMAL_DIR))/m$*/mutant.sv|' \
+	  dv/formal/m$*.sby > $(FORMAL_DIR)/m$*/m$*.sby
+	cd $(FORMAL_DIR)/m$* && timeout $(FORMAL_TIMEOUT) sby -f m$*.sby > m$*.log 2>&1 \
+	  || { grep -E "summary|DONE|ERROR" m$*.log; exit 1; }
+	@grep -E "DONE|summary: (engine|successful)" $(FORMAL_DIR)/m$*/m$*.log
+
+formal-sim: $(addprefix formal-sim-,$(FORMAL_SIMS))
 
 $(addprefix formal-sim-,$(FORMAL_SIMS)): formal-sim-%:
 	@mkdir -p $(FORMAL_DIR)/sim-$*
-	$(VERILATOR) --cc --exe --build -j 4 --assert -Wall -Wno-fatal --x-assign unique \
-	  --x-initial unique --prefix Vformal --top-module $(if $(filter dma_read,$*),sfec_dma_read_formal,sfec_fifo_formal) \
+	$(VERILATOR) --cc --exe --build -j 2 --assert -Wall -Wno-fatal --x-assign unique \
+	  --x-initial unique --prefix Vformal --top-module $(FORMAL_TOP_$*) \
 	  -Mdir $(FORMAL_DIR)/sim-$* -o Vformal -CFLAGS -O2 $(FORMAL_SIM_$*) \
 	  $(abspath dv/formal/formal_sim.cpp) > $(FORMAL_DIR)/sim-$*/build.log 2>&1 \
 	  || { tail -30 $(FORMAL_DIR)/sim-$*/build.log; exit 1; }

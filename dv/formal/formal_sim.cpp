@@ -32,12 +32,12 @@ int main(int argc, char** argv) {
   // both full and empty states are reached, and the chosen values change only in reset.
   uint64_t reset_left = 4;
   int density = 0;
-  model->choice = static_cast<uint32_t>(random());
+  model->choice = random();
   for (uint64_t cycle = 0; cycle < cycles && !context->gotFinish(); cycle++) {
     if (cycle % 400 == 0) density = static_cast<int>(random() % 3);
     if (cycle % 25000 == 24999) {
       reset_left = 1 + random() % 3;
-      model->choice = static_cast<uint32_t>(random());
+      model->choice = random();
     }
     uint64_t free = random();
     if (density == 1) free &= random();

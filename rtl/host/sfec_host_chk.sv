@@ -3,7 +3,8 @@ module sfec_host_chk
   import sfec_pkg::*;
   import sfec_host_pkg::*;
 #(
-    parameter int unsigned QueueDepth = 8
+    parameter int unsigned QueueDepth = 8,
+    parameter int unsigned WindowLog2 = 4
 ) (
     input logic                                                      clk,
     input logic                                                      rst_n,
@@ -59,6 +60,7 @@ module sfec_host_chk
     input logic                                                      w_last,
     input logic                                                      b_valid,
     input ring_t                                                     b_ring,
+    input logic        [   WindowLog2-1:0]                           b_slot,
     input logic                                                      b_error,
     // RING STATE
     input logic        [     NumRings-1:0]                           ring_enable,
@@ -452,6 +454,101 @@ module sfec_host_chk
   )))
   else $error("completion write outside its ring");
 
+  // COMPLETION RECORD ORDER
+  // Records of a ring are written in ring order, once each, to their own slot. CPL_PROD
+  // passes a slot only after that slot's write was acknowledged OKAY.
+  localparam int unsigned Window = 1 << WindowLog2;
+
+  cpl_record_t                      write_record;
+  ring_t                            aw_ring;
+  ring_t                            w_ring_q;
+  logic        [ WindowLog2-1:0]     aw_slot;
+  ring_index_t [   NumRings-1:0]     written_q;
+  logic        [   NumRings-1:0][Window-1:0] acked_q;
+  ring_index_t [   NumRings-1:0]     prod_before_q;
+  logic                             record_open_q;
+  logic        [            1:0]     record_wait_q;
+  logic                             record_take;
+
+  assign write_record = w_data;
+  assign aw_ring = aw_tag[DmaTagWidth-1:TagRingLsb];
+  assign aw_slot = aw_tag[WindowLog2-1:0];
+
+  always_comb begin
+    record_take = 1'b0;
+    for (int unsigned ring = 0; ring < NumRings; ring++) begin
+      if (cpl_valid[ring] && cpl_ready[ring] && !ring_halted[ring]) record_take = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_valid && aw_ready) w_ring_q <= aw_ring;
+    prod_before_q <= cpl_prod;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      written_q     <= '0;
+      acked_q       <= '0;
+      record_open_q <= 1'b0;
+      record_wait_q <= '0;
+    end else begin
+      for (int unsigned ring = 0; ring < NumRings; ring++) begin
+        if (ring_clear[ring]) begin
+          written_q[ring] <= '0;
+          acked_q[ring]   <= '0;
+        end else begin
+          if (w_valid && w_ready && (w_ring_q == ring_t'(ring))) begin
+            written_q[ring] <= written_q[ring] + 1'b1;
+          end
+          if (cpl_prod[ring] != prod_before_q[ring]) begin
+            acked_q[ring][prod_before_q[ring][WindowLog2-1:0]] <= 1'b0;
+          end
+          if (b_valid && !b_error && (b_ring == ring_t'(ring))) begin
+            acked_q[ring][b_slot] <= 1'b1;
+          end
+        end
+      end
+      if (record_take) begin
+        record_open_q <= 1'b1;
+        record_wait_q <= '0;
+      end else if (w_valid && w_ready) begin
+        record_open_q <= 1'b0;
+      end else if (record_open_q && aw_ready && w_ready && (record_wait_q != '1)) begin
+        record_wait_q <= record_wait_q + 1'b1;
+      end
+    end
+  end
+
+  a_cpl_write_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w_valid && w_ready |-> (write_record.desc_index == written_q[w_ring_q]))
+  else $error("completion record written out of ring order or twice");
+
+  a_cpl_write_own_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_valid |->
+      (aw_addr == cpl_base[aw_ring] + beat_addr_t'(write_record.desc_index
+      & ring_index_t'(ring_size(ring_size_log2[aw_ring]) - 1'b1)))
+      && (aw_slot == write_record.desc_index[WindowLog2-1:0]))
+  else $error("completion record written outside its slot");
+
+  a_cpl_record_leaves :
+  assert property (@(posedge clk) disable iff (!rst_n) record_open_q |-> record_wait_q <= 2'd1)
+  else $error("completion record not written within two cycles of a ready port");
+
+  for (genvar ring = 0; ring < NumRings; ring++) begin : g_prod
+    a_cpl_prod_after_okay :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !ring_clear[ring] && !acked_q[ring][cpl_prod[ring][WindowLog2-1:0]]
+        |=> cpl_prod[ring] == $past(cpl_prod[ring]))
+    else $error("ring %0d CPL_PROD passed a record without an OKAY response", ring);
+
+    a_cpl_halt_on_error :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        b_valid && b_error && (b_ring == ring_t'(ring)) && !ring_clear[ring] |=> ring_halted[ring])
+    else $error("ring %0d failed completion write does not halt the ring", ring);
+  end
+
   // STATUS
   a_poison_clear_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) poison_clear |=> !poison_clear)
@@ -460,7 +557,8 @@ module sfec_host_chk
 endmodule
 
 bind sfec_host sfec_host_chk #(
-    .QueueDepth(QueueDepth)
+    .QueueDepth(QueueDepth),
+    .WindowLog2(WindowLog2)
 ) u_host_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -514,6 +612,7 @@ bind sfec_host sfec_host_chk #(
     .w_last(cpl_wr.w_last),
     .b_valid(cpl_wr.b_valid),
     .b_ring(cpl_wr.b_tag[sfec_pkg::DmaTagWidth-1-:sfec_host_pkg::RingWidth]),
+    .b_slot(cpl_wr.b_tag[WindowLog2-1:0]),
     .b_error(cpl_wr.b_error),
     .ring_enable(ring_enable),
     .ring_halted(ring_halted),

@@ -1,0 +1,34 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 20
+cover: mode cover
+cover: depth 20
+
+[engines]
+bmc: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_slang -DFORMAL sfec_pkg.sv sfec_host_pkg.sv sfec_dma_rd_if.sv sfec_desc_if.sv sfec_fifo.sv sfec_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv sfec_host_queue.sv sfec_host_fetch.sv sfec_host_fetch_formal.sv --top sfec_host_fetch_formal
+prep -flatten -top sfec_host_fetch_formal
+memory_map
+opt -full
+opt_clean -purge
+
+[files]
+sfec_host_fetch_formal.sv
+../../rtl/pkg/sfec_pkg.sv
+../../rtl/host/sfec_host_pkg.sv
+../../rtl/intf/sfec_dma_rd_if.sv
+../../rtl/intf/sfec_desc_if.sv
+../../rtl/common/sfec_fifo.sv
+../../rtl/common/sfec_ram_1r1w.sv
+../../rtl/common/macros/fakeregfile_128x64.sv
+../../rtl/common/macros/fakeregfile_64x64.sv
+../../rtl/common/macros/fakeregfile_32x46.sv
+../../rtl/host/sfec_host_queue.sv
+../../rtl/host/sfec_host_fetch.sv

@@ -1,0 +1,400 @@
+// Ring order, loss and duplication of fetched descriptors, against a memory whose beats carry their own address.
+module sfec_host_fetch_formal
+  import sfec_pkg::*;
+  import sfec_host_pkg::*;
+#(
+    parameter int unsigned QueueDepth  = 4,
+    parameter int unsigned RouteDepth  = 4,
+    parameter int unsigned MemoryDepth = 4,
+    parameter int unsigned SizeLog2Top = 4
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [63:0] free,
+    input logic [63:0] choice
+);
+
+  localparam int unsigned TagWidth = 7;  // low address bits carried in the data
+
+  typedef logic [TagWidth-1:0] tag_t;
+  typedef logic [$clog2(MemoryDepth)-1:0] memory_slot_t;
+  typedef logic [$clog2(MemoryDepth+1)-1:0] memory_count_t;
+
+  // Beats answered with an error are those whose low address bits match a chosen value
+  function automatic logic faulty(tag_t tag);
+    return choice[40] && (tag[1:0] == choice[42:41]);
+  endfunction
+
+  // RING SETTINGS
+  // Sizes of 2 to 2^SizeLog2Top entries, weights of 0 to 3 and bases anywhere in the first page, so
+  // that rings cross a 4 KB boundary. They change only in reset.
+  logic        [NumRings-1:0] ring_enable;
+  weight_t     [NumRings-1:0] ring_weight;
+  size_log2_t  [NumRings-1:0] ring_size_log2;
+  beat_addr_t  [NumRings-1:0] desc_base;
+  ring_index_t [NumRings-1:0] desc_prod;
+  ring_index_t [NumRings-1:0] cpl_cons;
+  logic        [NumRings-1:0] ring_write;
+  logic        [NumRings-1:0] ring_clear;
+  logic        [NumRings-1:0] ring_halted;
+  ring_index_t [NumRings-1:0] desc_cons;
+
+  sfec_dma_rd_if fetch_rd ();
+  sfec_desc_if desc_dec ();
+  sfec_desc_if desc_enc ();
+  sfec_desc_if desc_pdec ();
+  sfec_desc_if desc_penc ();
+
+  logic        [NumRings-1:0] desc_valid;
+  logic        [NumRings-1:0] desc_ready;
+  beat_t       [NumRings-1:0] desc_data;
+  ring_index_t [NumRings-1:0] desc_index;
+  logic        [NumRings-1:0] desc_error;
+
+  assign desc_valid = {desc_penc.valid, desc_pdec.valid, desc_enc.valid, desc_dec.valid};
+  assign desc_data = {desc_penc.desc, desc_pdec.desc, desc_enc.desc, desc_dec.desc};
+  assign desc_index = {desc_penc.index, desc_pdec.index, desc_enc.index, desc_dec.index};
+  assign desc_error = {
+    desc_penc.fetch_error, desc_pdec.fetch_error, desc_enc.fetch_error, desc_dec.fetch_error
+  };
+  assign desc_ready = free[27:24];
+  assign {desc_penc.ready, desc_pdec.ready, desc_enc.ready, desc_dec.ready} = desc_ready;
+
+  // DESIGN
+  sfec_host_fetch #(
+      .QueueDepth(QueueDepth),
+      .RouteDepth(RouteDepth)
+  ) u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fetch_rd      (fetch_rd),
+      .desc_dec      (desc_dec),
+      .desc_enc      (desc_enc),
+      .desc_pdec     (desc_pdec),
+      .desc_penc     (desc_penc),
+      .ring_enable   (ring_enable),
+      .ring_weight   (ring_weight),
+      .ring_size_log2(ring_size_log2),
+      .desc_base     (desc_base),
+      .desc_prod     (desc_prod),
+      .cpl_cons      (cpl_cons),
+      .ring_write    (ring_write),
+      .ring_clear    (ring_clear),
+      .ring_halted   (ring_halted),
+      .desc_cons     (desc_cons)
+  );
+
+  // START
+  logic        start_q = 1'b1;
+  logic [63:0] choice_q;
+
+  always_ff @(posedge clk) begin
+    start_q  <= 1'b0;
+    choice_q <= choice;
+  end
+
+  always_comb begin
+    if (start_q) assume (!rst_n);
+    if (!start_q && rst_n) assume (choice == choice_q);
+  end
+
+  // SOFTWARE
+  // Descriptors are posted up to the ring size past CPL_CONS, and a completion is consumed
+  // only after its descriptor was delivered. A ring is cleared only when disabled with
+  // nothing in flight. Each of these is a register write, which the fetch is told of.
+  ring_index_t [NumRings-1:0] delivered_q;
+  logic        [NumRings-1:0] post;
+  logic        [NumRings-1:0] consume;
+  ring_index_t [NumRings-1:0] size;
+  slot_t       [NumRings-1:0] mask;
+
+  for (genvar ring = 0; ring < NumRings; ring++) begin : g_software
+    assign ring_size_log2[ring] = (size_log2_t'(choice[2*ring+:2]) % size_log2_t'(SizeLog2Top))
+        + 1'b1;
+    assign ring_weight[ring] = weight_t'(choice[8+2*ring+:2]);
+    assign desc_base[ring] = beat_addr_t'(choice[16+6*ring+:6]);
+    assign size[ring] = ring_index_t'(1) << ring_size_log2[ring];
+    assign mask[ring] = slot_mask(ring_size_log2[ring]);
+
+    assign post[ring] = free[ring] && ((desc_prod[ring] - cpl_cons[ring]) < size[ring]);
+    assign consume[ring] = free[4+ring] && (delivered_q[ring] != cpl_cons[ring]);
+    assign ring_enable[ring] = free[12+ring];
+    assign ring_halted[ring] = free[16+ring];
+    assign ring_clear[ring] = free[20+ring] && !ring_enable[ring]
+        && (desc_cons[ring] == delivered_q[ring]);
+    assign ring_write[ring] = post[ring] || consume[ring] || ring_clear[ring] || free[8+ring];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || ring_clear[ring]) begin
+        desc_prod[ring]   <= '0;
+        cpl_cons[ring]    <= '0;
+        delivered_q[ring] <= '0;
+      end else begin
+        desc_prod[ring] <= desc_prod[ring] + ring_index_t'(post[ring]);
+        cpl_cons[ring]  <= cpl_cons[ring] + ring_index_t'(consume[ring]);
+        delivered_q[ring] <= delivered_q[ring]
+            + ring_index_t'(desc_valid[ring] && desc_ready[ring]);
+      end
+    end
+  end
+
+  // MEMORY
+  // Bursts are answered in request order, which the DMA guarantees to each client.
+  tag_t                              memory_addr_q [MemoryDepth];
+  logic          [BurstLenWidth-1:0] memory_len_q  [MemoryDepth];
+  memory_slot_t                      memory_head_q;
+  memory_count_t                     memory_count_q;
+  logic          [BurstLenWidth-1:0] memory_beat_q;
+  tag_t                              memory_tag;
+  logic                              memory_end;
+  logic                              request_fire;
+  logic                              response_fire;
+
+  assign fetch_rd.req_ready = free[28] && (memory_count_q != memory_count_t'(MemoryDepth));
+  assign fetch_rd.rsp_valid = rst_n && free[29] && (memory_count_q != '0);
+  assign memory_tag = memory_addr_q[memory_head_q] + tag_t'(memory_beat_q);
+  assign memory_end = memory_beat_q == memory_len_q[memory_head_q];
+  assign fetch_rd.rsp_last = memory_end;
+  assign fetch_rd.rsp_error = faulty(memory_tag);
+  assign fetch_rd.rsp_data = faulty(memory_tag) ? '0 : DataWidth'(memory_tag);
+  assign request_fire = fetch_rd.req_valid && fetch_rd.req_ready;
+  assign response_fire = fetch_rd.rsp_valid && fetch_rd.rsp_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      memory_head_q  <= '0;
+      memory_count_q <= '0;
+      memory_beat_q  <= '0;
+    end else begin
+      if (request_fire) begin
+        memory_addr_q[memory_slot_t'(memory_head_q+memory_slot_t'(memory_count_q))] <=
+            tag_t'(fetch_rd.req_addr);
+        memory_len_q[memory_slot_t'(memory_head_q+memory_slot_t'(memory_count_q))] <=
+            fetch_rd.req_len;
+      end
+      memory_count_q <= memory_count_q + memory_count_t'(request_fire)
+          - memory_count_t'(response_fire && memory_end);
+      if (response_fire) begin
+        memory_beat_q <= memory_end ? '0 : memory_beat_q + 1'b1;
+        if (memory_end) memory_head_q <= memory_head_q + 1'b1;
+      end
+    end
+  end
+
+  // PROPERTIES
+  // Every delivered descriptor is the next one of its ring and holds the beat fetched from
+  // its slot, so none is lost, repeated or reordered.
+  for (genvar ring = 0; ring < NumRings; ring++) begin : g_check
+    tag_t expected_tag;
+    logic expected_error;
+
+    assign expected_tag = tag_t'(desc_base[ring]) + tag_t'(delivered_q[ring][SlotWidth-1:0]
+        & mask[ring]);
+    assign expected_error = faulty(expected_tag);
+
+`ifdef FORMAL
+    always_comb begin
+      if (rst_n && !start_q) begin
+        assert (!desc_valid[ring] || (desc_index[ring] == delivered_q[ring]
+            && desc_error[ring] == expected_error
+            && desc_data[ring][TagWidth-1:0] == (expected_error ? '0 : expected_tag)));
+        assert ((desc_prod[ring] - desc_cons[ring]) <= size[ring]);
+        assert ((desc_cons[ring] - cpl_cons[ring]) <= size[ring]);
+        cover (desc_valid[ring] && desc_error[ring] && delivered_q[ring] == 16'd3);
+      end
+    end
+`else
+    a_desc_next_of_ring :
+    assert property (@(posedge clk) disable iff (!rst_n) desc_valid[ring] |->
+        desc_index[ring] == delivered_q[ring] && desc_error[ring] == expected_error
+        && desc_data[ring][TagWidth-1:0] == (expected_error ? '0 : expected_tag))
+    else $error("ring %0d descriptor is not the next of its ring", ring);
+
+    a_fetch_within_posted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (desc_prod[ring] - desc_cons[ring]) <= size[ring])
+    else $error("ring %0d fetched past DESC_PROD", ring);
+
+    a_fetch_within_completions :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (desc_cons[ring] - cpl_cons[ring]) <= size[ring])
+    else $error("ring %0d fetched a slot whose completion is unconsumed", ring);
+`endif
+  end
+
+`ifdef FORMAL
+  always_comb begin
+    if (rst_n && !start_q) begin
+      cover (request_fire && fetch_rd.req_len == 4'd3 && fetch_rd.req_addr[5:0] == 6'd60);
+    end
+  end
+`endif
+
+  // INDUCTION HELPERS
+  // Every descriptor between DELIVERED and DESC_CONS sits, in ring order, in the output
+  // register, the RAM read, the queue RAM or a burst in flight, and each burst of a ring
+  // starts where the one before it ended. Rings and ages of the bursts are kept beside
+  // the memory model for this.
+`ifdef FORMAL
+  localparam int unsigned PageBeats = 64;
+  localparam int unsigned ErrorColumn = DescBits / 46;
+  localparam int unsigned ErrorBit = DescBits % 46;
+
+  ring_t       request_ring_q;
+  ring_t       memory_ring_q [MemoryDepth];
+  logic  [1:0] age_q;
+
+  always_ff @(posedge clk) begin
+    if (u_dut.issue) request_ring_q <= u_dut.grant;
+    if (request_fire) begin
+      memory_ring_q[memory_slot_t'(memory_head_q+memory_slot_t'(memory_count_q))] <=
+          request_ring_q;
+    end
+    if (!rst_n) begin
+      age_q <= '0;
+    end else if (age_q != 2'd2) begin
+      age_q <= age_q + 1'b1;
+    end
+  end
+
+  function automatic tag_t slot_tag(int unsigned ring, ring_index_t index);
+    return tag_t'(desc_base[ring]) + tag_t'(index[SlotWidth-1:0] & mask[ring]);
+  endfunction
+
+  function automatic logic holds_index(int unsigned ring, ring_index_t index, tag_t tag,
+                                       logic error);
+    tag_t expected;
+    expected = slot_tag(ring, index);
+    return (error == faulty(expected)) && (tag == (faulty(expected) ? '0 : expected));
+  endfunction
+
+  function automatic ring_index_t limit16(ring_index_t value);
+    return (value > ring_index_t'(MaxBurstBeats)) ? ring_index_t'(MaxBurstBeats) : value;
+  endfunction
+
+  always_comb begin
+    if (rst_n && !start_q) begin
+      assert (32'(memory_count_q) <= MemoryDepth);
+      assert (!u_dut.turn_active_q || u_dut.turn_left_q != '0);
+      assert (u_dut.u_route.write_pointer_q
+          == 2'(u_dut.u_route.read_pointer_q + 2'(u_dut.u_route.count_q)));
+      assert (memory_count_q != '0 || memory_beat_q == '0);
+      assert (memory_count_q == '0 || memory_beat_q <= memory_len_q[memory_head_q]);
+      assert (32'(u_dut.u_route.count_q) == 32'(memory_count_q) + 32'(u_dut.request_valid_q));
+      for (int unsigned j = 0; j < MemoryDepth; j++) begin
+        if (j < 32'(memory_count_q)) begin
+          assert (u_dut.u_route.storage_q[2'(u_dut.u_route.read_pointer_q + 2'(j))]
+              == memory_ring_q[memory_slot_t'(memory_head_q + memory_slot_t'(j))]);
+        end
+      end
+      if (u_dut.request_valid_q) begin
+        assert (u_dut.u_route.storage_q[2'(u_dut.u_route.read_pointer_q + 2'(memory_count_q))]
+            == request_ring_q);
+      end
+
+      for (int unsigned ring = 0; ring < NumRings; ring++) begin
+        logic        out_full;
+        logic        reading;
+        ring_index_t stored;
+        ring_index_t next;
+        ring_index_t room;
+        ring_index_t slot;
+        beat_addr_t  slot_addr;
+        ring_index_t page_room;
+        ring_index_t true_limit;
+
+        // Queue
+        out_full = u_dut.u_queue.out_valid_q[ring];
+        reading  = u_dut.u_queue.pending_q[ring];
+        stored   = ring_index_t'(u_dut.u_queue.stored_q[ring]);
+        assert (u_dut.deliver_index_q[ring] == delivered_q[ring]);
+        assert (u_dut.hold_q[ring] != 2'd3);
+        assert (32'(stored) + 32'(out_full) + 32'(reading) <= QueueDepth);
+        assert (!(out_full && reading));
+        assert (u_dut.u_queue.write_pointer_q[ring]
+            == u_dut.u_queue.read_pointer_q[ring] + 2'(stored));
+        if (out_full) begin
+          assert (holds_index(ring, delivered_q[ring],
+              u_dut.u_queue.out_data_q[ring][TagWidth-1:0],
+              u_dut.u_queue.out_data_q[ring][DescBits]));
+        end
+        if (reading) begin
+          assert (holds_index(ring, delivered_q[ring], u_dut.u_queue.ram_rdata[TagWidth-1:0],
+              u_dut.u_queue.ram_rdata[DescBits]));
+        end
+        for (int unsigned k = 0; k < QueueDepth; k++) begin
+          if (k < 32'(stored)) begin
+            logic [4:0] address;
+            address = {1'b0, 2'(ring), 2'(u_dut.u_queue.read_pointer_q[ring] + 2'(k))};
+            assert (holds_index(ring,
+                delivered_q[ring] + ring_index_t'(out_full) + ring_index_t'(reading)
+                + ring_index_t'(k),
+                u_dut.u_queue.u_ram.g_macros.g_row[0].g_column[0].g_32x46.u_macro.memory[
+                    address][TagWidth-1:0],
+                u_dut.u_queue.u_ram.g_macros.g_row[0].g_column[ErrorColumn].g_32x46.u_macro.memory[
+                    address][ErrorBit]));
+          end
+        end
+
+        // Bursts in flight, oldest first
+        next = delivered_q[ring] + ring_index_t'(out_full) + ring_index_t'(reading) + stored;
+        for (int unsigned j = 0; j < MemoryDepth; j++) begin
+          memory_slot_t entry;
+          ring_index_t  first;
+          ring_index_t  left;
+          entry = memory_slot_t'(memory_head_q + memory_slot_t'(j));
+          first = (j == 0) ? ring_index_t'(memory_beat_q) : '0;
+          left  = ring_index_t'(memory_len_q[entry]) + 1'b1 - first;
+          if (j < 32'(memory_count_q) && memory_ring_q[entry] == ring_t'(ring)) begin
+            assert (memory_addr_q[entry] + tag_t'(first) == slot_tag(ring, next));
+            assert (ring_index_t'(next[SlotWidth-1:0] & mask[ring]) + left <= size[ring]);
+            next = next + left;
+          end
+        end
+        if (u_dut.request_valid_q && request_ring_q == ring_t'(ring)) begin
+          assert (tag_t'(u_dut.request_addr_q) == slot_tag(ring, next));
+          assert (ring_index_t'(next[SlotWidth-1:0] & mask[ring])
+              + ring_index_t'(u_dut.request_len_q) + 1'b1 <= size[ring]);
+          next = next + ring_index_t'(u_dut.request_len_q) + 1'b1;
+        end
+        assert (desc_cons[ring] == next);
+        assert ((desc_prod[ring] - cpl_cons[ring]) <= size[ring]);
+        assert ((desc_cons[ring] - cpl_cons[ring]) <= (desc_prod[ring] - cpl_cons[ring]));
+        assert ((delivered_q[ring] - cpl_cons[ring]) <= (desc_cons[ring] - cpl_cons[ring]));
+        assert (32'(u_dut.credit_q[ring]) + 32'(next - delivered_q[ring]) == QueueDepth);
+
+        // Burst limits
+        room = cpl_cons[ring] + size[ring] - desc_cons[ring];
+        slot = ring_index_t'(desc_cons[ring][SlotWidth-1:0] & mask[ring]);
+        slot_addr = desc_base[ring] + beat_addr_t'(slot);
+        page_room = ring_index_t'(PageBeats) - ring_index_t'(slot_addr[5:0]);
+        true_limit = limit16(desc_prod[ring] - desc_cons[ring]);
+        if (limit16(room) < true_limit) true_limit = limit16(room);
+        if (limit16(size[ring] - slot) < true_limit) true_limit = limit16(size[ring] - slot);
+        if (ring_index_t'(u_dut.credit_q[ring]) < true_limit) begin
+          true_limit = ring_index_t'(u_dut.credit_q[ring]);
+        end
+        if (page_room < true_limit) true_limit = page_room;
+        if (age_q == '0) begin
+          assert (u_dut.limit_posted_q[ring] == '0 && u_dut.limit_slots_q[ring] == '0);
+        end
+        if (age_q != 2'd2) assert (u_dut.burst_max_q[ring] == '0);
+        if (age_q != '0 && u_dut.hold_q[ring] <= 2'd1) begin
+          assert (u_dut.ring_addr_q[ring] == slot_addr);
+          assert (ring_index_t'(u_dut.limit_posted_q[ring])
+              <= limit16(desc_prod[ring] - desc_cons[ring]));
+          assert (ring_index_t'(u_dut.limit_slots_q[ring]) <= limit16(room));
+          assert (ring_index_t'(u_dut.limit_wrap_q[ring]) <= limit16(size[ring] - slot));
+          assert (ring_index_t'(u_dut.limit_queue_q[ring])
+              <= ring_index_t'(u_dut.credit_q[ring]));
+        end
+        if (age_q == 2'd2 && u_dut.hold_q[ring] == '0) begin
+          assert (u_dut.burst_addr_q[ring] == slot_addr);
+          assert (ring_index_t'(u_dut.burst_max_q[ring]) <= true_limit);
+        end
+      end
+    end
+  end
+`endif
+
+endmodule

@@ -1,0 +1,14 @@
+[gold]
+read_slang --best-effort-hierarchy --allow-toplevel-iface-ports --top sfec_harq_front gold/rtl/pkg/sfec_pkg.sv gold/rtl/intf/sfec_llr_if.sv gold/rtl/harq/sfec_harq_pkg.sv gold/rtl/harq/sfec_harq_front.sv
+prep -top sfec_harq_front
+
+[gate]
+read_slang --best-effort-hierarchy --allow-toplevel-iface-ports --top sfec_harq_front rtl/pkg/sfec_pkg.sv rtl/intf/sfec_llr_if.sv rtl/harq/sfec_harq_pkg.sv rtl/harq/sfec_harq_front.sv
+prep -top sfec_harq_front
+
+[strategy sat]
+use sat
+depth 5
+
+[collect *]
+group *
