@@ -510,44 +510,98 @@ Formal proofs
 ``read_slang``. Each job wraps one design unit in a small environment that drives it
 from free inputs, follows the data with a scoreboard and states the properties as
 immediate assertions, the form the formal flow accepts. The same wrapper repeats each
-property as a concurrent assertion with an implication, and ``make formal`` also builds
+property as a concurrent assertion with an implication, and ``make formal-sim`` builds
 every wrapper with Verilator and runs it for 200,000 cycles of random stimulus with
-resets in traffic, where the concurrent forms are checked. A counterexample, an
-undecided proof and a time-out all fail the target.
+resets in traffic, where the concurrent forms are checked. The properties of the host
+and the HARQ plan stream are also concurrent assertions in ``sfec_host_chk`` and
+``sfec_harq_chk``, so they are on in every test that builds those units.
+``FORMAL_TARGETS`` in ``dv/formal/formal.mk`` names one target per job and
+``formal-sim``. A counterexample, an undecided proof, a missing tool and a time-out of
+15 minutes all fail the target.
+
+Proofs by induction hold for traces of any length. Where a wrapper needs relations
+between the design's state and its scoreboard for the induction to close, it states
+them as further assertions (induction helpers), which are proved with the rest. A
+bounded proof (BMC) covers only traces of its depth from reset.
 
 .. list-table::
    :header-rows: 1
 
-   * - Job and task
+   * - Target
      - Design and size
      - Properties
      - Result
-   * - ``fifo`` ``fifo3``, ``fifo4``
-     - ``sfec_fifo`` with 3 and 4 entries of 2 bits
+   * - ``formal-fifo``
+     - ``sfec_fifo`` with 3 and 4 entries of 2 bits, ``sfec_skid``, ``sfec_ram_fifo``
+       with a 2-entry RAM
      - no word popped that was not pushed, the word popped under any number is the one
        pushed under it, never more words held than the depth, a held word always
-       offered
-     - proved for traces of any length (PDR)
-   * - ``fifo`` ``skid``
-     - ``sfec_skid`` with 2-bit data
-     - the same, with two words held at most
+       offered (within two cycles for ``sfec_ram_fifo``)
      - proved (PDR)
-   * - ``fifo`` ``ram_fifo``
-     - ``sfec_ram_fifo`` with a 2-entry RAM and 1-bit data
-     - the same, with at most five words held and a held word offered within two
-       cycles
-     - proved (PDR)
-   * - ``dma_read``
+   * - ``formal-host_cpl``
+     - ``sfec_host_cpl`` with all four rings, a window of four completion writes,
+       rings of 2 to 16 entries, pipelines that offer records in ring order, a memory
+       that accepts AW and W at random and answers B in any order with OKAY or
+       SLVERR, and ring clears of idle rings
+     - records of a ring are written in ring order and once each (one W per record,
+       never to a slot whose write is still open), to the record's own slot and tag;
+       CPL_PROD passes a record only after its write was acknowledged OKAY; a failed
+       write halts its ring; an accepted record is written within two cycles in which
+       AWREADY and WREADY are both high
+     - proved (k-induction, depth 4). The cover task reaches a full window and a halt
+       with a record waiting.
+   * - ``formal-host_fetch``
+     - ``sfec_host_fetch`` with all four rings, descriptor queues of 4 entries, a
+       route FIFO of 4 bursts, rings of 2 to 16 entries at bases that cross a 4 KB
+       line, weights of 0 to 3, enables, halts and register writes at random,
+       software posting up to CPL_CONS plus the ring size, and a memory that answers
+       bursts in order with SLVERR on chosen addresses
+     - every descriptor delivered to a pipeline is the next of its ring, carries its
+       index and the data of its own slot (zero with the fetch-error flag when its
+       beat failed); DESC_CONS never passes DESC_PROD nor the slot of an unconsumed
+       completion
+     - bounded, 16 cycles from reset (BMC). Within the bound the covers reach a failed
+       fetch delivered on every ring and a burst cut at a 4 KB line. Induction
+       helpers for every queue, route entry and burst in flight are written, but
+       k-induction did not close at depth 3.
+   * - ``formal-dma_read``
      - ``sfec_dma_read`` with two clients and four slots, against a memory that
        returns the bursts of different IDs in any order and interleaves their beats,
        with SLVERR on chosen addresses
      - every beat a client receives is the next beat of its oldest request not yet
        returned, with the data of that address (zero with the error flag on an errored
-       beat) and LAST on the burst's last beat, and no burst is returned that was not
-       requested
-     - bounded, 12 cycles from reset (BMC). The cover task shows that each client
-       receives its second burst within the bound, so the bound reaches only short
-       traces. PDR did not finish in 30 minutes.
+       beat) and LAST on the burst's last beat; no burst is returned that was not
+       requested; while a client holds beats taken from R and keeps its ready high, it
+       receives one within four cycles
+     - bounded, 14 cycles from reset (BMC). The covers reach all four slots held at
+       step 7 and each client's second burst at step 11, but a client's fifth burst,
+       which reuses a slot-order entry, is not reached within 15 steps. The bound
+       therefore does not cover every slot state. PDR ran 20 minutes without a
+       result.
+   * - ``formal-m33``
+     - ``sfec_harq_merge`` against the copy with planted fault M33, with the plan
+       stream framed from reset as ``sfec_harq_chk`` asserts (``a_plan_framed``)
+     - every output of both copies is equal in every cycle from reset
+     - see below
+
+Two planted faults in ``sfec_harq`` survive ``test-harq`` because no input can make
+them differ, and we prove them equivalent:
+
+- M32 makes the batch-full test of ``sfec_harq_front`` compare with ``>=`` instead of
+  ``>``. ``write_beats_q`` is nine bits wide, so twice its value is at most 1,022 and
+  neither form ever reaches the 1,024-beat write buffer. eqy proves the module
+  equivalent (``dv/mutants/eqy/M32.eqy``), and ``make mutant-M32`` runs that proof.
+- M33 resets the pack register of ``sfec_harq_merge`` to ones. The register is read
+  only after a block's first beat has cleared it, provided the plan stream starts
+  with a first beat after reset, which ``a_plan_framed`` in ``sfec_harq_chk`` asserts
+  in every test that builds the unit. ``make formal-m33`` writes the faulty copy from
+  its row in ``dv/mutants/mutants.tsv`` and proves by induction that both copies give
+  equal outputs in every cycle from reset under that assumption. eqy cannot carry the
+  assumption, so the row's waiver names this target.
+
+The HARQ read-after-write interlock (no HARQ read overlapping a write that awaits its
+B response) has no formal proof. It is checked in simulation by ``sfec_harq_chk``,
+``sfec_dma_chk``, ``sfec_top_chk`` and ``AxiMonitor``.
 
 Coverage
 --------
@@ -809,10 +863,10 @@ What is not verified
 --------------------
 
 - Of the polar constant tables, only the entries are checked.
-- ``make formal`` proves the FIFOs and, bounded to 12 cycles from reset, the DMA read
-  ordering. The host's completion order and exactly-once rule and the HARQ interlock
-  have no formal proof. They are checked in simulation only, by ``sfec_host_chk``,
-  ``sfec_harq_chk``, ``sfec_dma_chk``, ``sfec_top_chk`` and the harness.
+- The descriptor fetch and the DMA read ordering are proved only to a bounded depth,
+  and the HARQ interlock has no formal proof (see Formal proofs). They are checked in
+  simulation by ``sfec_host_chk``, ``sfec_harq_chk``, ``sfec_dma_chk``,
+  ``sfec_top_chk`` and the harness.
 - ``make formal`` and ``make coverage`` run outside CI.
 - Planted faults M32 and M33 in ``sfec_harq`` survive ``test-harq`` without a test or
   a proof, so the HARQ rows are not in CI. M35 to M38 (``sfec_ldenc``) and M42 survive

@@ -4,7 +4,7 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 12
+bmc: depth 14
 cover: mode cover
 cover: depth 12
 

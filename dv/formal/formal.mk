@@ -44,7 +44,8 @@ formal: $(FORMAL_TARGETS)
 $(addprefix formal-,$(FORMAL_JOBS)): formal-%:
 	@mkdir -p $(FORMAL_DIR)
 	cd dv/formal && timeout $(FORMAL_TIMEOUT) sby -f --prefix $(abspath $(FORMAL_DIR))/$* $*.sby \
-	  > $(abspath $(FORMAL_DIR))/$*.log 2>&1 || { grep -E "summary|DONE|ERROR" $(FORMAL_DIR)/$*.log; exit 1; }
+	  > $(abspath $(FORMAL_DIR))/$*.log 2>&1 \
+	  || { grep -E "summary|DONE|ERROR" $(abspath $(FORMAL_DIR))/$*.log; exit 1; }
 	@grep -E "DONE|summary: (engine|successful)" $(FORMAL_DIR)/$*.log
 
 $(addprefix formal-,$(FORMAL_MITERS)): formal-m%:

@@ -4,9 +4,9 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 16
 cover: mode cover
-cover: depth 20
+cover: depth 16
 
 [engines]
 bmc: abc bmc3

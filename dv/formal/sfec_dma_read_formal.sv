@@ -15,6 +15,7 @@ module sfec_dma_read_formal
   localparam int unsigned TagWidth = 5;  // low address bits carried in the data
   localparam int unsigned SeqWidth = 3;
   localparam int unsigned QueueDepth = 4;
+  localparam int unsigned WaitLimit = 4;
 
   localparam int unsigned Floors[NumClients] = '{1, 1};
   localparam int unsigned Caps[NumClients] = '{3, 3};
@@ -137,6 +138,12 @@ module sfec_dma_read_formal
     choice_q <= choice;
   end
 
+`ifdef FORMAL
+  always_ff @(posedge clk) begin
+    if (rst_n && !start_q) cover (u_dut.free_count_q == '0 && r_valid);
+  end
+`endif
+
   always_comb begin
     if (start_q) assume (!rst_n);
     if (!start_q && rst_n) assume (choice == choice_q);
@@ -184,13 +191,38 @@ module sfec_dma_read_formal
       end
     end
 
+    // PROGRESS
+    // Beats taken from R wait for the client in the slot buffer. While the client is
+    // ready, one of them reaches it within WaitLimit cycles.
+    logic [5:0] held_q;
+    logic [2:0] wait_q;
+    logic       r_here;
+
+    assign r_here = r_valid && r_ready && r_id == AxiIdWidth'(c);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        held_q <= '0;
+        wait_q <= '0;
+      end else begin
+        held_q <= held_q + 6'(r_here) - 6'(pop);
+        if (pop || held_q == '0 || !rsp_ready[c]) begin
+          wait_q <= '0;
+        end else if (wait_q != '1) begin
+          wait_q <= wait_q + 1'b1;
+        end
+      end
+    end
+
     // PROPERTIES
     always_ff @(posedge clk) begin
       if (rst_n && !start_q) begin
+        assert (32'(wait_q) < WaitLimit);
         assert (!pop || req_seq_q != rsp_seq_q);
         assert (!pop || (rsp_data[c][TagWidth-1:0] == (expected_error ? '0 : expected_tag)
             && rsp_error[c] == expected_error && rsp_last[c] == expected_last));
         cover (pop && rsp_last[c] && rsp_seq_q == 3'd1);
+        cover (pop && rsp_error[c] && wait_q != '0);
       end
     end
 
@@ -198,6 +230,10 @@ module sfec_dma_read_formal
     a_no_extra_burst :
     assert property (@(posedge clk) disable iff (!rst_n) pop |-> req_seq_q != rsp_seq_q)
     else $error("client %0d given a burst it did not request", c);
+
+    a_beat_reaches_client :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(wait_q) < WaitLimit)
+    else $error("client %0d ready but no buffered beat delivered", c);
 
     a_in_request_order :
     assert property (@(posedge clk) disable iff (!rst_n) pop |->

@@ -148,6 +148,7 @@ module sfec_harq_merge_miter
           && !u_gold.u_out.out_valid_q && !u_gold.u_out.skid_valid_q));
       assert (!u_gold.u_out.skid_valid_q || u_gold.u_out.out_valid_q);
       assert (started_q || !out_started_q);
+      assert (!started_q || out_started_q || u_gold.u_out.out_valid_q);
       assert (out_started_q || !u_gold.u_out.out_valid_q || u_gold.u_out.out_data_q[$bits(
           harq_beat_t)-1]);
       assert (u_gold.u_out.out_valid_q == u_gate.u_out.out_valid_q);

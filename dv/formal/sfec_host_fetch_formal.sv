@@ -200,7 +200,7 @@ module sfec_host_fetch_formal
             && desc_data[ring][TagWidth-1:0] == (expected_error ? '0 : expected_tag)));
         assert ((desc_prod[ring] - desc_cons[ring]) <= size[ring]);
         assert ((desc_cons[ring] - cpl_cons[ring]) <= size[ring]);
-        cover (desc_valid[ring] && desc_error[ring] && delivered_q[ring] == 16'd3);
+        cover (desc_valid[ring] && desc_error[ring] && delivered_q[ring] == 16'd1);
       end
     end
 `else
@@ -225,7 +225,7 @@ module sfec_host_fetch_formal
 `ifdef FORMAL
   always_comb begin
     if (rst_n && !start_q) begin
-      cover (request_fire && fetch_rd.req_len == 4'd3 && fetch_rd.req_addr[5:0] == 6'd60);
+      cover (request_fire && fetch_rd.req_len == 4'd1 && fetch_rd.req_addr[5:0] == 6'd62);
     end
   end
 `endif

@@ -49,7 +49,11 @@ module sfec_harq_chk
     input dma_tag_t                                        b_tag,
     input logic                                            evt_valid,
     input job_tag_t                                        evt_job,
-    input job_event_e                                      evt_code
+    input job_event_e                                      evt_code,
+    input logic                                            plan_valid,
+    input logic                                            plan_ready,
+    input logic                                            plan_sop,
+    input logic                                            plan_eop
 );
 
   localparam int unsigned MaxWrites = 64;
@@ -452,6 +456,23 @@ module sfec_harq_chk
       evt_valid && (evt_code == EVT_HARQ_DONE) |-> (job_writes_q[evt_job] == '0))
   else $error("HARQ_DONE with writes of the job outstanding");
 
+  // PLAN FRAMING
+  // The merge clears its pack register only on a block's first beat, so the plan stream
+  // must open with one after reset and after every block.
+  logic plan_in_block_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      plan_in_block_q <= 1'b0;
+    end else if (plan_valid && plan_ready) begin
+      plan_in_block_q <= !plan_eop;
+    end
+  end
+
+  a_plan_framed :
+  assert property (@(posedge clk) disable iff (!rst_n) plan_valid && !plan_in_block_q |-> plan_sop)
+  else $error("HARQ plan beat outside a block");
+
 endmodule
 
 bind sfec_harq sfec_harq_chk u_harq_chk (
@@ -499,5 +520,9 @@ bind sfec_harq sfec_harq_chk u_harq_chk (
     .b_tag            (harq_wr.b_tag),
     .evt_valid        (evt.valid),
     .evt_job          (evt.job),
-    .evt_code         (evt.code)
+    .evt_code         (evt.code),
+    .plan_valid       (plan_valid),
+    .plan_ready       (plan_ready),
+    .plan_sop         (plan.beat.sop),
+    .plan_eop         (plan.beat.eop)
 );
