@@ -459,7 +459,13 @@ module sfec_host_chk
   // passes a slot only after that slot's write was acknowledged OKAY.
   localparam int unsigned Window = 1 << WindowLog2;
 
+  ring_index_t                      write_index;
+  ring_index_t                      write_slot;
+
+  // Only the index of the record is checked
+  /* verilator lint_off UNUSEDSIGNAL */
   cpl_record_t                      write_record;
+  /* verilator lint_on UNUSEDSIGNAL */
   ring_t                            aw_ring;
   ring_t                            w_ring_q;
   logic        [ WindowLog2-1:0]     aw_slot;
@@ -471,6 +477,9 @@ module sfec_host_chk
   logic                             record_take;
 
   assign write_record = w_data;
+  assign write_index = write_record.desc_index;
+  assign write_slot = write_index
+      & (ring_index_t'(ring_size(ring_size_log2[aw_ring])) - ring_index_t'(1));
   assign aw_ring = aw_tag[DmaTagWidth-1:TagRingLsb];
   assign aw_slot = aw_tag[WindowLog2-1:0];
 
@@ -522,14 +531,13 @@ module sfec_host_chk
 
   a_cpl_write_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      w_valid && w_ready |-> (write_record.desc_index == written_q[w_ring_q]))
+      w_valid && w_ready |-> (write_index == written_q[w_ring_q]))
   else $error("completion record written out of ring order or twice");
 
   a_cpl_write_own_slot :
   assert property (@(posedge clk) disable iff (!rst_n) aw_valid |->
-      (aw_addr == cpl_base[aw_ring] + beat_addr_t'(write_record.desc_index
-      & ring_index_t'(ring_size(ring_size_log2[aw_ring]) - 1'b1)))
-      && (aw_slot == write_record.desc_index[WindowLog2-1:0]))
+      (aw_addr == cpl_base[aw_ring] + beat_addr_t'(write_slot))
+      && (aw_slot == write_index[WindowLog2-1:0]))
   else $error("completion record written outside its slot");
 
   a_cpl_record_leaves :
