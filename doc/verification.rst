@@ -534,20 +534,20 @@ bounded proof (BMC) covers only traces of its depth from reset.
    * - ``formal-fifo``
      - ``sfec_fifo`` with 3 and 4 entries of 2 bits, ``sfec_skid``, ``sfec_ram_fifo``
        with a 2-entry RAM
-     - no word popped that was not pushed, the word popped under any number is the one
-       pushed under it, never more words held than the depth, a held word always
-       offered (within two cycles for ``sfec_ram_fifo``)
+     - No word is popped that was not pushed, the word popped under any number is the
+       one pushed under it, no more words are held than the depth, and a held word is
+       always offered (within two cycles for ``sfec_ram_fifo``).
      - proved (PDR)
    * - ``formal-host_cpl``
      - ``sfec_host_cpl`` with all four rings, a window of four completion writes,
        rings of 2 to 16 entries, pipelines that offer records in ring order, a memory
        that accepts AW and W at random and answers B in any order with OKAY or
        SLVERR, and ring clears of idle rings
-     - records of a ring are written in ring order and once each (one W per record,
-       never to a slot whose write is still open), to the record's own slot and tag;
-       CPL_PROD passes a record only after its write was acknowledged OKAY; a failed
-       write halts its ring; an accepted record is written within two cycles in which
-       AWREADY and WREADY are both high
+     - Records of a ring are written in ring order and once each, to the record's own
+       slot and tag, and never to a slot whose write is still open. CPL_PROD passes a
+       record only after its write was acknowledged OKAY, and a failed write halts its
+       ring. An accepted record is written within two cycles in which AWREADY and
+       WREADY are both high.
      - proved (k-induction, depth 4). The cover task reaches a full window and a halt
        with a record waiting.
    * - ``formal-host_fetch``
@@ -556,48 +556,43 @@ bounded proof (BMC) covers only traces of its depth from reset.
        line, weights of 0 to 3, enables, halts and register writes at random,
        software posting up to CPL_CONS plus the ring size, and a memory that answers
        bursts in order with SLVERR on chosen addresses
-     - every descriptor delivered to a pipeline is the next of its ring, carries its
-       index and the data of its own slot (zero with the fetch-error flag when its
-       beat failed); DESC_CONS never passes DESC_PROD nor the slot of an unconsumed
-       completion
+     - Every descriptor delivered to a pipeline is the next of its ring and carries its
+       index and the data of its own slot, or zero with the fetch-error flag when its
+       beat failed. DESC_CONS never passes DESC_PROD or the slot of an unconsumed
+       completion.
      - bounded, 16 cycles from reset (BMC). Within the bound the covers reach a failed
-       fetch delivered on every ring and a burst cut at a 4 KB line. Induction
-       helpers for every queue, route entry and burst in flight are written, but
-       k-induction did not close at depth 3.
+       fetch delivered as the second descriptor of every ring and a two-beat burst
+       ending at a 4 KB line. A ring's fifth descriptor is not reached, so ring wrap
+       and index wrap are outside the bound. PDR ran 25 minutes, and 30 minutes with
+       queues of two entries, without a result.
    * - ``formal-dma_read``
      - ``sfec_dma_read`` with two clients and four slots, against a memory that
        returns the bursts of different IDs in any order and interleaves their beats,
        with SLVERR on chosen addresses
-     - every beat a client receives is the next beat of its oldest request not yet
+     - Every beat a client receives is the next beat of its oldest request not yet
        returned, with the data of that address (zero with the error flag on an errored
-       beat) and LAST on the burst's last beat; no burst is returned that was not
-       requested; while a client holds beats taken from R and keeps its ready high, it
-       receives one within four cycles
+       beat) and LAST on the burst's last beat. No burst is returned that was not
+       requested. While a client holds beats taken from R and keeps its ready high, it
+       receives one within four cycles.
      - bounded, 14 cycles from reset (BMC). The covers reach all four slots held at
        step 7 and each client's second burst at step 11, but a client's fifth burst,
        which reuses a slot-order entry, is not reached within 15 steps. The bound
        therefore does not cover every slot state. PDR ran 20 minutes without a
        result.
-   * - ``formal-m33``
-     - ``sfec_harq_merge`` against the copy with planted fault M33, with the plan
-       stream framed from reset as ``sfec_harq_chk`` asserts (``a_plan_framed``)
-     - every output of both copies is equal in every cycle from reset
-     - see below
 
-Two planted faults in ``sfec_harq`` survive ``test-harq`` because no input can make
-them differ, and we prove them equivalent:
+Two planted faults in ``sfec_harq`` survive ``test-harq``:
 
 - M32 makes the batch-full test of ``sfec_harq_front`` compare with ``>=`` instead of
   ``>``. ``write_beats_q`` is nine bits wide, so twice its value is at most 1,022 and
   neither form ever reaches the 1,024-beat write buffer. eqy proves the module
-  equivalent (``dv/mutants/eqy/M32.eqy``), and ``make mutant-M32`` runs that proof.
+  equivalent (``dv/mutants/eqy/M32.eqy``), and the planted-fault run uses that proof.
 - M33 resets the pack register of ``sfec_harq_merge`` to ones. The register is read
   only after a block's first beat has cleared it, provided the plan stream starts
   with a first beat after reset, which ``a_plan_framed`` in ``sfec_harq_chk`` asserts
-  in every test that builds the unit. ``make formal-m33`` writes the faulty copy from
-  its row in ``dv/mutants/mutants.tsv`` and proves by induction that both copies give
-  equal outputs in every cycle from reset under that assumption. eqy cannot carry the
-  assumption, so the row's waiver names this target.
+  in every test that builds the unit. eqy cannot carry that assumption. A SymbiYosys
+  miter of the merge and its faulty copy under the assumption, with equality of every
+  register as induction helpers, ran 20 minutes with yices and with bitwuzla, and PDR
+  10 minutes, without a result, so M33 has no proof.
 
 The HARQ read-after-write interlock (no HARQ read overlapping a write that awaits its
 B response) has no formal proof. It is checked in simulation by ``sfec_harq_chk``,

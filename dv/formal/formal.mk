@@ -1,13 +1,11 @@
 # FORMAL
 # Each .sby job proves the properties of its wrapper. The same wrappers run in Verilator
-# under random stimulus, where their concurrent assertions are checked. A miter job
-# compares a unit with its planted-fault copy, which is written from dv/mutants/mutants.tsv.
+# under random stimulus, where their concurrent assertions are checked.
 FORMAL_DIR     := $(BUILD)/formal
 FORMAL_TIMEOUT := 900
 FORMAL_JOBS    := fifo dma_read host_fetch host_cpl
-FORMAL_MITERS  := m33
 FORMAL_SIMS    := fifo3 fifo4 skid ram_fifo dma_read host_fetch host_cpl
-FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_JOBS) $(FORMAL_MITERS)) formal-sim
+FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_JOBS)) formal-sim
 
 FORMAL_FIFO_FILES := rtl/common/sfec_ram_1r1w.sv rtl/common/sfec_fifo.sv rtl/common/sfec_skid.sv \
   rtl/common/sfec_ram_fifo.sv dv/formal/sfec_fifo_formal.sv
@@ -35,8 +33,7 @@ FORMAL_TOP_dma_read   := sfec_dma_read_formal
 FORMAL_TOP_host_fetch := sfec_host_fetch_formal
 FORMAL_TOP_host_cpl   := sfec_host_cpl_formal
 
-.PHONY: formal formal-sim $(addprefix formal-,$(FORMAL_JOBS) $(FORMAL_MITERS)) \
-  $(addprefix formal-sim-,$(FORMAL_SIMS))
+.PHONY: formal formal-sim $(addprefix formal-,$(FORMAL_JOBS)) $(addprefix formal-sim-,$(FORMAL_SIMS))
 
 formal: $(FORMAL_TARGETS)
 
@@ -47,15 +44,6 @@ $(addprefix formal-,$(FORMAL_JOBS)): formal-%:
 	  > $(abspath $(FORMAL_DIR))/$*.log 2>&1 \
 	  || { grep -E "summary|DONE|ERROR" $(abspath $(FORMAL_DIR))/$*.log; exit 1; }
 	@grep -E "DONE|summary: (engine|successful)" $(FORMAL_DIR)/$*.log
-
-$(addprefix formal-,$(FORMAL_MITERS)): formal-m%:
-	@rm -rf $(FORMAL_DIR)/m$* && mkdir -p $(FORMAL_DIR)/m$*
-	$(PYTHON) dv/formal/mutant_copy.py M$* $(FORMAL_DIR)/m$*/mutant.sv
-	sed -e 's|^\.\./\.\./|$(CURDIR)/|' -e 's|^mutant\.sv|$(abspath $(FORMAL_DIR))/m$*/mutant.sv|' \
-	  dv/formal/m$*.sby > $(FORMAL_DIR)/m$*/m$*.sby
-	cd $(FORMAL_DIR)/m$* && timeout $(FORMAL_TIMEOUT) sby -f m$*.sby > m$*.log 2>&1 \
-	  || { grep -E "summary|DONE|ERROR" m$*.log; exit 1; }
-	@grep -E "DONE|summary: (engine|successful)" $(FORMAL_DIR)/m$*/m$*.log
 
 formal-sim: $(addprefix formal-sim-,$(FORMAL_SIMS))
 
