@@ -573,7 +573,7 @@ bounded proof (BMC) covers only traces of its depth from reset.
        returned, with the data of that address (zero with the error flag on an errored
        beat) and LAST on the burst's last beat. No burst is returned that was not
        requested. While a client holds beats taken from R and keeps its ready high, it
-       receives one within four cycles.
+       receives one within five cycles.
      - bounded, 14 cycles from reset (BMC). The covers reach all four slots held at
        step 7 and each client's second burst at step 11, but a client's fifth burst,
        which reuses a slot-order entry, is not reached within 15 steps. The bound
@@ -863,8 +863,8 @@ What is not verified
   simulation by ``sfec_host_chk``, ``sfec_harq_chk``, ``sfec_dma_chk``,
   ``sfec_top_chk`` and the harness.
 - ``make formal`` and ``make coverage`` run outside CI.
-- Planted faults M32 and M33 in ``sfec_harq`` survive ``test-harq`` without a test or
-  a proof, so the HARQ rows are not in CI. M35 to M38 (``sfec_ldenc``) and M42 survive
+- Planted fault M33 in ``sfec_harq`` survives ``test-harq`` without a test or a proof
+  (M32 is proved equivalent by eqy), so the HARQ rows are not in CI. M35 to M38 (``sfec_ldenc``) and M42 survive
   ``test-top-enc-mix``, M40 is caught, and M39 and M41 gave no verdict within 11
   minutes under load. M43 to M46 and M51 to M54 have not been run. None of these rows
   with a top-level test is in CI.

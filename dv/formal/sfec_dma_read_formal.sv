@@ -15,7 +15,7 @@ module sfec_dma_read_formal
   localparam int unsigned TagWidth = 5;  // low address bits carried in the data
   localparam int unsigned SeqWidth = 3;
   localparam int unsigned QueueDepth = 4;
-  localparam int unsigned WaitLimit = 4;
+  localparam int unsigned WaitLimit = 5;
 
   localparam int unsigned Floors[NumClients] = '{1, 1};
   localparam int unsigned Caps[NumClients] = '{3, 3};
