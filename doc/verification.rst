@@ -563,44 +563,93 @@ Formal proofs
 ``read_slang``. Each job wraps one design unit in a small environment that drives it
 from free inputs, follows the data with a scoreboard and states the properties as
 immediate assertions, the form the formal flow accepts. The same wrapper repeats each
-property as a concurrent assertion with an implication, and ``make formal`` also builds
+property as a concurrent assertion with an implication, and ``make formal-sim`` builds
 every wrapper with Verilator and runs it for 200,000 cycles of random stimulus with
-resets in traffic, where the concurrent forms are checked. A counterexample, an
-undecided proof and a time-out all fail the target.
+resets in traffic, where the concurrent forms are checked. The properties of the host
+and the HARQ plan stream are also concurrent assertions in ``sfec_host_chk`` and
+``sfec_harq_chk``, so they are on in every test that builds those units.
+``FORMAL_TARGETS`` in ``dv/formal/formal.mk`` names one target per job and
+``formal-sim``. A counterexample, an undecided proof, a missing tool and a time-out of
+15 minutes all fail the target.
+
+Proofs by induction hold for traces of any length. Where a wrapper needs relations
+between the design's state and its scoreboard for the induction to close, it states
+them as further assertions (induction helpers), which are proved with the rest. A
+bounded proof (BMC) covers only traces of its depth from reset.
 
 .. list-table::
    :header-rows: 1
 
-   * - Job and task
+   * - Target
      - Design and size
      - Properties
      - Result
-   * - ``fifo`` ``fifo3``, ``fifo4``
-     - ``sfec_fifo`` with 3 and 4 entries of 2 bits
-     - no word popped that was not pushed, the word popped under any number is the one
-       pushed under it, never more words held than the depth, a held word always
-       offered
-     - proved for traces of any length (PDR)
-   * - ``fifo`` ``skid``
-     - ``sfec_skid`` with 2-bit data
-     - the same, with two words held at most
+   * - ``formal-fifo``
+     - ``sfec_fifo`` with 3 and 4 entries of 2 bits, ``sfec_skid``, ``sfec_ram_fifo``
+       with a 2-entry RAM
+     - No word is popped that was not pushed, the word popped under any number is the
+       one pushed under it, no more words are held than the depth, and a held word is
+       always offered (within two cycles for ``sfec_ram_fifo``).
      - proved (PDR)
-   * - ``fifo`` ``ram_fifo``
-     - ``sfec_ram_fifo`` with a 2-entry RAM and 1-bit data
-     - the same, with at most five words held and a held word offered within two
-       cycles
-     - proved (PDR)
-   * - ``dma_read``
+   * - ``formal-host_cpl``
+     - ``sfec_host_cpl`` with all four rings, a window of four completion writes,
+       rings of 2 to 16 entries, pipelines that offer records in ring order, a memory
+       that accepts AW and W at random and answers B in any order with OKAY or
+       SLVERR, and ring clears of idle rings
+     - Records of a ring are written in ring order and once each, to the record's own
+       slot and tag, and never to a slot whose write is still open. CPL_PROD passes a
+       record only after its write was acknowledged OKAY, and a failed write halts its
+       ring. An accepted record is written within two cycles in which AWREADY and
+       WREADY are both high.
+     - proved (k-induction, depth 4). The cover task reaches a full window and a halt
+       with a record waiting.
+   * - ``formal-host_fetch``
+     - ``sfec_host_fetch`` with all four rings, descriptor queues of 4 entries, a
+       route FIFO of 4 bursts, rings of 2 to 16 entries at bases that cross a 4 KB
+       line, weights of 0 to 3, enables, halts and register writes at random,
+       software posting up to CPL_CONS plus the ring size, and a memory that answers
+       bursts in order with SLVERR on chosen addresses
+     - Every descriptor delivered to a pipeline is the next of its ring and carries its
+       index and the data of its own slot, or zero with the fetch-error flag when its
+       beat failed. DESC_CONS never passes DESC_PROD or the slot of an unconsumed
+       completion.
+     - bounded, 16 cycles from reset (BMC). Within the bound the covers reach a failed
+       fetch delivered as the second descriptor of every ring and a two-beat burst
+       ending at a 4 KB line. A ring's fifth descriptor is not reached, so ring wrap
+       and index wrap are outside the bound. PDR ran 25 minutes, and 30 minutes with
+       queues of two entries, without a result.
+   * - ``formal-dma_read``
      - ``sfec_dma_read`` with two clients and four slots, against a memory that
        returns the bursts of different IDs in any order and interleaves their beats,
        with SLVERR on chosen addresses
-     - every beat a client receives is the next beat of its oldest request not yet
+     - Every beat a client receives is the next beat of its oldest request not yet
        returned, with the data of that address (zero with the error flag on an errored
-       beat) and LAST on the burst's last beat, and no burst is returned that was not
-       requested
-     - bounded, 12 cycles from reset (BMC). The cover task shows that each client
-       receives its second burst within the bound, so the bound reaches only short
-       traces. PDR did not finish in 30 minutes.
+       beat) and LAST on the burst's last beat. No burst is returned that was not
+       requested. While a client holds beats taken from R and keeps its ready high, it
+       receives one within five cycles.
+     - bounded, 14 cycles from reset (BMC). The covers reach all four slots held at
+       step 7 and each client's second burst at step 11, but a client's fifth burst,
+       which reuses a slot-order entry, is not reached within 15 steps. The bound
+       therefore does not cover every slot state. PDR ran 20 minutes without a
+       result.
+
+Two planted faults in ``sfec_harq`` survive ``test-harq``:
+
+- M32 makes the batch-full test of ``sfec_harq_front`` compare with ``>=`` instead of
+  ``>``. ``write_beats_q`` is nine bits wide, so twice its value is at most 1,022 and
+  neither form ever reaches the 1,024-beat write buffer. eqy proves the module
+  equivalent (``dv/mutants/eqy/M32.eqy``), and the planted-fault run uses that proof.
+- M33 resets the pack register of ``sfec_harq_merge`` to ones. The register is read
+  only after a block's first beat has cleared it, provided the plan stream starts
+  with a first beat after reset, which ``a_plan_framed`` in ``sfec_harq_chk`` asserts
+  in every test that builds the unit. eqy cannot carry that assumption. A SymbiYosys
+  miter of the merge and its faulty copy under the assumption, with equality of every
+  register as induction helpers, ran 20 minutes with yices and with bitwuzla, and PDR
+  10 minutes, without a result, so M33 has no proof.
+
+The HARQ read-after-write interlock (no HARQ read overlapping a write that awaits its
+B response) has no formal proof. It is checked in simulation by ``sfec_harq_chk``,
+``sfec_dma_chk``, ``sfec_top_chk`` and ``AxiMonitor``.
 
 Coverage
 --------
@@ -959,19 +1008,16 @@ What is not verified
 --------------------
 
 - Of the polar constant tables, only the entries are checked.
-- ``make formal`` proves the FIFOs and, bounded to 12 cycles from reset, the DMA read
-  ordering. The host's completion order and exactly-once rule and the HARQ interlock
-  have no formal proof. They are checked in simulation only, by ``sfec_host_chk``,
-  ``sfec_harq_chk``, ``sfec_dma_chk``, ``sfec_top_chk`` and the harness.
-- ``make formal`` and ``make coverage`` run outside CI.
-- Planted faults M32 and M33 in ``sfec_harq`` survive ``test-harq``, M36 and M38 in
-  ``sfec_ldenc`` survive ``test-top-enc-bounds`` and M44 in ``sfec_pfront`` survives
-  ``test-top-pdec-mix``, each without a test or a proof. Their CI targets are listed
-  in ``dv/known_failures.txt``. An eqy proof of M38 over ``sfec_ldenc_load`` with the
-  dividers as black boxes was undecided after 15 minutes.
-- CI on two cores is estimated above the 60-minute limit from the processor time of
-  its targets, measured one at a time on a loaded machine. The two-core run of the
-  whole ``.ci/run`` has not been measured on this tree.
+- The descriptor fetch and the DMA read ordering are proved only to a bounded depth,
+  and the HARQ interlock has no formal proof (see Formal proofs). They are checked in
+  simulation by ``sfec_host_chk``, ``sfec_harq_chk``, ``sfec_dma_chk``,
+  ``sfec_top_chk`` and the harness.
+- Planted fault M33 in ``sfec_harq`` survives ``test-harq`` (M32 is proved equivalent
+  by eqy), M36 and M38 in ``sfec_ldenc`` survive ``test-top-enc-bounds`` and M44 in
+  ``sfec_pfront`` survives ``test-top-pdec-mix``, each without a test or a proof. Their
+  CI targets are listed in ``dv/known_failures.txt``. An eqy proof of M38 over
+  ``sfec_ldenc_load`` with the dividers as black boxes was undecided after 15 minutes,
+  and a miter of M33 found no result in 20 minutes.
 - BLER curves run on the model outside CI.
 - There is no gate-level simulation target. ``make synth`` and ``make pnr`` run
   outside CI.

@@ -54,7 +54,11 @@ module sfec_harq_chk
     input job_tag_t                                        decision_job,
     input logic                                            decision_valid,
     input logic                                            poison_apply,
-    input logic                                            older_overlap
+    input logic                                            older_overlap,
+    input logic                                            plan_valid,
+    input logic                                            plan_ready,
+    input logic                                            plan_sop,
+    input logic                                            plan_eop
 );
 
   localparam int unsigned MaxWrites = 64;
@@ -475,6 +479,23 @@ module sfec_harq_chk
       evt_valid && (evt_code == EVT_HARQ_DONE) |-> (job_writes_q[evt_job] == '0))
   else $error("HARQ_DONE with writes of the job outstanding");
 
+  // PLAN FRAMING
+  // The merge clears its pack register only on a block's first beat, so the plan stream
+  // must open with one after reset and after every block.
+  logic plan_in_block_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      plan_in_block_q <= 1'b0;
+    end else if (plan_valid && plan_ready) begin
+      plan_in_block_q <= !plan_eop;
+    end
+  end
+
+  a_plan_framed :
+  assert property (@(posedge clk) disable iff (!rst_n) plan_valid && !plan_in_block_q |-> plan_sop)
+  else $error("HARQ plan beat outside a block");
+
 endmodule
 
 bind sfec_harq sfec_harq_chk u_harq_chk (
@@ -527,5 +548,9 @@ bind sfec_harq sfec_harq_chk u_harq_chk (
     .decision_job     (u_front.decision_head.job),
     .decision_valid   (u_front.decision_valid),
     .poison_apply     (u_track.apply_valid_q),
-    .older_overlap    (u_track.older_overlap)
+    .older_overlap    (u_track.older_overlap),
+    .plan_valid       (plan_valid),
+    .plan_ready       (plan_ready),
+    .plan_sop         (plan.beat.sop),
+    .plan_eop         (plan.beat.eop)
 );
