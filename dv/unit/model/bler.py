@@ -68,22 +68,51 @@ def model_point(case, ebn0_db, seed, max_frames=40000, max_errors=200, batch=200
     return frames, errors
 
 
+DECODER = sys.modules["py3gpp.nrLDPCDecode"]
+FULL_GRAPH = DECODER._load_basegraph
+
+
+def float_decode(soft, bg, rows):
+    """py3gpp's decoder on the first rows of the base graph, or on all of them for rows = 0.
+    Past the rows that the transmitted bits reach, every row holds a degree-one parity
+    whose LLR is zero, so those rows send only zero messages and change no decision.
+    Leaving them out runs about six times faster, and same_decisions() checks it."""
+    DECODER._load_basegraph = (lambda i_ls, bgn: FULL_GRAPH(i_ls, bgn)[:rows]) if rows else FULL_GRAPH
+    bits, _ = nrLDPCDecode(soft[:, None].copy(), bg + 1, ITERATIONS, Algorithm="Normalized min-sum",
+                           ScalingFactor=0.75)
+    return bits[:, 0]
+
+
+def float_inputs(case, ebn0_db, rng, pool, p):
+    name, bg, a, g = case
+    pick = rng.integers(0, POOL)
+    soft = chain.rate_recover(channel(pool[pick][0], ebn0_db, p["k_prime"] / g, rng), a, bg, 2, 1, 0)[0]
+    return np.where(np.isinf(soft), 1e3, soft), pool[pick][1][:p["k_prime"]]
+
+
 def py3gpp_frames(args):
     case, ebn0_db, seed, frames = args
     name, bg, a, g = case
     pool = codewords(bg, a, g, 1)
     p = model.plan(model.decode_descriptor(a, bg, 2, 1, 0, g))
-    rate = p["k_prime"] / g
     rng = np.random.default_rng(seed)
     errors = 0
     for _ in range(frames):
-        pick = rng.integers(0, POOL)
-        soft = chain.rate_recover(channel(pool[pick][0], ebn0_db, rate, rng), a, bg, 2, 1, 0)[0]
-        soft = np.where(np.isinf(soft), 1e3, soft)
-        bits, _ = nrLDPCDecode(soft[:, None], bg + 1, ITERATIONS, Algorithm="Normalized min-sum",
-                               ScalingFactor=0.75)
-        errors += int(np.any(bits[:p["k_prime"], 0] != pool[pick][1][:p["k_prime"]]))
+        soft, sent = float_inputs(case, ebn0_db, rng, pool, p)
+        errors += int(np.any(float_decode(soft, bg, p["rows"])[:p["k_prime"]] != sent))
     return errors
+
+
+def same_decisions(case, ebn0_db, frames=12):
+    name, bg, a, g = case
+    pool = codewords(bg, a, g, 1)
+    p = model.plan(model.decode_descriptor(a, bg, 2, 1, 0, g))
+    rng = np.random.default_rng(5)
+    for _ in range(frames):
+        soft, _ = float_inputs(case, ebn0_db, rng, pool, p)
+        if not np.array_equal(float_decode(soft, bg, p["rows"]), float_decode(soft, bg, 0)):
+            return False
+    return True
 
 
 def py3gpp_point(workers, case, ebn0_db, seed, frames=1400):
@@ -125,15 +154,117 @@ def search(measure, start, step=0.2, limit=16):
     return None, points
 
 
+# FINE CURVE
+PRECISION = 0.02  # dB, one standard deviation of each point next to the target
+GRID = 0.1
+MIN_ERRORS = 30
+
+
+def log_sigma(errors, frames):
+    """Standard deviation of log10 BLER for a binomial error count"""
+    return math.sqrt((1.0 - errors / frames) / errors) / math.log(10)
+
+
+def bracket(points):
+    """The points either side of the target, the slope between them in decades per dB, and
+    the crossing with its standard deviation, propagated to first order from both counts"""
+    for (s0, e0, f0), (s1, e1, f1) in zip(points, points[1:]):
+        if e1 and e0 / f0 >= TARGET > e1 / f1:
+            l0, l1 = math.log10(e0 / f0), math.log10(e1 / f1)
+            slope = (l0 - l1) / (s1 - s0)
+            t = (l0 - math.log10(TARGET)) / (l0 - l1)
+            sigma = math.hypot((1 - t) * log_sigma(e0, f0), t * log_sigma(e1, f1)) / slope
+            return (s0, s1), slope, s0 + t * (s1 - s0), sigma
+    return None
+
+
+def fine_curve(measure, guess, max_frames):
+    """Grid points are added until two bracket the target, then each of those two runs until
+    its log10 BLER, divided by the slope between them, is good to PRECISION"""
+    low = round(math.floor(guess / GRID) * GRID, 2)
+    counts = {low: [0, 0], round(low + GRID, 2): [0, 0]}
+    for chunk in range(100000):
+        points = [(s, e, f) for s, (e, f) in sorted(counts.items())]
+        ready = all(e >= MIN_ERRORS or f >= max_frames for _, e, f in points)
+        found = bracket(points) if ready else None
+        if ready and found is None:
+            above = all(f and e / f >= TARGET for _, e, f in points)
+            counts[round(max(counts) + GRID if above else min(counts) - GRID, 2)] = [0, 0]
+            continue
+        if found:
+            pair, slope, _, _ = found
+            need = [s for s in pair if log_sigma(*counts[s]) / slope > PRECISION and counts[s][1] < max_frames]
+            if not need:
+                return points, found
+        else:
+            need = [s for s, e, f in points if e < MIN_ERRORS and f < max_frames]
+        for s, (errors, frames) in zip(need, measure(need, chunk)):
+            counts[s][0] += errors
+            counts[s][1] += frames
+    raise RuntimeError("fine curve did not settle")
+
+
+def report_fine(label, points, found):
+    pair, slope, value, sigma = found
+    print(f"  {label}: slope {slope:.2f} decades per dB between {pair[0]:.2f} and {pair[1]:.2f} dB")
+    print("  | Eb/N0 (dB) | frames | errors | BLER | one sigma (dB) |")
+    print("  | --- | --- | --- | --- | --- |")
+    for s, e, f in points:
+        spread = f"{log_sigma(e, f) / slope:.3f}" if e else "none"
+        print(f"  | {s:.2f} | {f} | {e} | {e / f:.2e} | {spread} |")
+    print(f"  {label}: BLER {TARGET:g} at {value:.3f} +/- {sigma:.3f} dB", flush=True)
+
+
+def precise(names, workers=2):
+    """The named curves on both sides with each point next to BLER 1e-2 good to PRECISION"""
+    pool = multiprocessing.Pool(workers)
+    failed = False
+    for index, case in enumerate(CASES):
+        if case[0] not in names:
+            continue
+        name = case[0]
+        start_time = time.time()
+
+        def model_measure(snrs, chunk):
+            counts = [model_point(case, s, (index * 1000 + round(s * 100)) * 1000 + chunk, max_frames=20000,
+                                  max_errors=10 ** 9) for s in snrs]
+            return [(errors, frames) for frames, errors in counts]
+
+        print(f"{name}: model, coarse", flush=True)
+        guess, _ = search(lambda snr: model_point(case, snr, 100 + index), 3.5)
+        points, ours = fine_curve(model_measure, guess, 2_000_000)
+        report_fine(f"{name} model", points, ours)
+
+        if not same_decisions(case, ours[2]):
+            print(f"{name}: py3gpp's decoder on the needed rows differs from the full graph")
+            return 1
+
+        def float_measure(snrs, chunk, frames=400):
+            jobs = [(case, s, ((index * 1000 + round(s * 100)) * 1000 + chunk) * 10 + w, frames // workers)
+                    for s in snrs for w in range(workers)]
+            errors = pool.map(py3gpp_frames, jobs)
+            return [(sum(errors[i * workers:(i + 1) * workers]), frames) for i in range(len(snrs))]
+
+        points, theirs = fine_curve(float_measure, ours[2] + 0.24, 60000)
+        report_fine(f"{name} py3gpp", points, theirs)
+
+        gap, sigma = ours[2] - theirs[2], math.hypot(ours[3], theirs[3])
+        failed = failed or gap > 0.25
+        print(f"{name}: gap {gap:+.3f} +/- {sigma:.3f} dB, target 0.25 dB, {time.time() - start_time:.0f} s")
+    return 1 if failed else 0
+
+
 workers_pool = None
 
 
 def main():
     global workers_pool
+    only = [name for name in sys.argv[1:] if not name.startswith("--")]
+    if "--precise" in sys.argv:
+        return precise(only or ["BG2 R=0.9"])
     workers = max(1, min(8, multiprocessing.cpu_count()) - 1)
     workers_pool = multiprocessing.Pool(workers)
     model_only = "--model-only" in sys.argv
-    only = [name for name in sys.argv[1:] if not name.startswith("--")]
     rows = []
     start_time = time.time()
     for index, case in enumerate(CASES):
@@ -147,6 +278,9 @@ def main():
             continue
         print(f"{name}: py3gpp nrLDPCDecode, normalized min-sum 0.75, float", flush=True)
         theirs = None
+        if ours is not None and not same_decisions(case, ours):
+            print(f"{name}: py3gpp's decoder on the needed rows differs from the full graph")
+            return 1
         if ours is not None:
             theirs, _ = search(lambda snr: py3gpp_point(workers, case, snr, 200 + index), round(ours * 5) / 5 - 0.2)
         gap = None if ours is None or theirs is None else ours - theirs

@@ -18,7 +18,7 @@ SFEC_MODEL_SO := $(abspath $(MODEL_BUILD)/libsfec_model.so)
 TESTS += test-model test-model-encode
 BUILDS += $(SFEC_MODEL_LIB) $(SFEC_MODEL_SO) $(MODEL_BUILD)/model_checks
 
-.PHONY: model-lib test-model test-model-encode bler bler-polar
+.PHONY: model-lib test-model test-model-encode bler bler-polar bler-precise
 
 model-lib: $(SFEC_MODEL_LIB) $(SFEC_MODEL_SO)
 
@@ -48,6 +48,10 @@ test-model-encode: $(SFEC_MODEL_SO)
 bler: $(SFEC_MODEL_SO)
 	SFEC_MODEL_SO=$(SFEC_MODEL_SO) $(PYTHON) $(MODEL_UNIT_DIR)/bler.py
 	SFEC_MODEL_SO=$(SFEC_MODEL_SO) $(PYTHON) $(MODEL_UNIT_DIR)/bler_polar.py
+
+# BG2 R = 0.9 on both sides, each point next to BLER 1e-2 good to 0.02 dB, on two processes
+bler-precise: $(SFEC_MODEL_SO)
+	SFEC_MODEL_SO=$(SFEC_MODEL_SO) $(PYTHON) $(MODEL_UNIT_DIR)/bler.py --precise
 
 # UCI curves alone; BLER_ARGS=--quick stops each point at 3,000 frames or 50 errors
 bler-polar: $(SFEC_MODEL_SO)
