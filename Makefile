@@ -81,3 +81,5 @@ synth: $(SYN_DIR)/files.f
 
 pnr: $(SYN_DIR)/files.f
 	$(FLOW)
+
+include dv/gate/gate.mk
