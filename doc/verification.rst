@@ -74,7 +74,23 @@ py3gpp:
 
 ``make bler`` (``dv/unit/model/bler.py``) runs BLER curves of the model against
 py3gpp's floating-point ``nrLDPCDecode`` at equal iteration count, for BG1 and BG2 at
-rates near 1/3, 1/2 and 0.9. It runs outside ``make test``.
+rates near 1/3, 1/2 and 0.9. It runs outside ``make test``. The model gets
+``round(4L)`` of the channel LLR L and py3gpp gets L. py3gpp's decoder is given only
+the base-graph rows that the transmitted bits reach, which makes it about six times
+faster. Every later row holds a degree-one parity whose LLR is zero, so it sends only
+zero messages and changes no decision. Each curve first checks on 12 noisy frames that
+the reduced and the full graph give the same bits, and stops if they differ.
+
+``make bler-precise`` reruns BG2 at R = 0.9 on both sides on two processes, because
+its gap lies close to the target:
+
+- Points are added on a 0.1 dB grid until two of them bracket BLER 1e-2.
+- Each of those two runs until its standard deviation is at most 0.02 dB. We take
+  the standard deviation of log10 BLER for a binomial count,
+  sqrt((1 - p) / errors) / ln 10, and divide it by the slope between the two points
+  in decades per dB.
+- The crossing is interpolated in log10 BLER. Its standard deviation follows from
+  both counts to first order, and that of the gap from both crossings.
 
 Encoder models
 ~~~~~~~~~~~~~~
@@ -801,9 +817,34 @@ Test targets
      - polar decodes in random order among ring 0 decodes, hostile memory
 
 Targets outside ``make test``: ``lint``, ``elab``, ``mutants``, ``mutants-<unit>``,
-``mutant-<id>``, ``formal``, ``coverage``, ``bler``, ``model-lib``, ``synth`` and
-``pnr``. ``make throughput`` is a short name
-for ``test-top-throughput``.
+``mutant-<id>``, ``formal``, ``coverage``, ``bler``, ``bler-precise``,
+``bler-polar``, ``model-lib``, ``synth``, ``pnr``, ``gate-test`` and ``gate-reset``.
+``make throughput`` is a short name for ``test-top-throughput``.
+
+Gate-level tests
+----------------
+
+Two targets run the synthesized ``sfec_top`` outside CI. ``GATE_NETLIST`` names the
+netlist, by default the one that ``make synth`` writes under ``build/synth``. Both
+read it with the ASAP7 standard-cell models of the flow (RVT) and the macro models in
+``rtl/common/macros``.
+
+- ``make gate-test`` builds the top-level harness on the netlist with Verilator and
+  runs the test ``gate``: one LDPC decode of a single BG2 block, one LDPC encode, one
+  UCI decode with A = 19 and one DCI encode, posted together. Records, payloads and
+  coded bits are compared with the model as in every top-level test. The netlist
+  carries no checkers, so the harness and its bus monitor do all the checking. The
+  same test runs on the RTL as ``test-top-gate``.
+- ``make gate-reset`` runs ``dv/gate/sfec_gate_reset_tb.sv`` in Icarus, where every
+  flop and RAM word starts at X. Reset is held for 16 cycles, then the inputs idle
+  for 64 cycles, then the ID register is read. Every cycle, every AXI valid and ready
+  of both ports and the four interrupts must be known. In reset the memory port's
+  valids and the AXI4-Lite readies and valids must be low, and after it BREADY and
+  RREADY must be high and ``irq`` zero, as the interface specification requires.
+
+A Verilator build costs far more per cell on a netlist than on RTL, and Icarus needs
+about 11 kB of memory per cell to elaborate, so both targets are sized for a machine
+with room to spare. The README gives the measured rates.
 
 What is not verified
 --------------------
@@ -820,8 +861,7 @@ What is not verified
   minutes under load. M43 to M46 and M51 to M54 have not been run. None of these rows
   with a top-level test is in CI.
 - BLER curves run on the model outside CI.
-- There is no gate-level simulation target. ``make synth`` and ``make pnr`` run
-  outside CI.
+- The gate-level targets, ``make synth`` and ``make pnr`` run outside CI.
 - ``test-ldcore`` reports the engine's cycles per block without a bound. The
   throughput target is enforced at the top level only.
 - ``test-harq`` compares with its own SystemVerilog reference, not with the model.

@@ -392,6 +392,26 @@ void test_dr1_all_rings(Env& env) {
   env.finish();
 }
 
+// One short job on every ring, for the synthesized netlist, where every cycle is costly
+void test_gate(Env& env) {
+  start(env);
+  for (auto* ids : {&env.monitor.read_ids, &env.monitor.write_ids})
+    if (std::find(ids->begin(), ids->end(), kPolarDecodeId) == ids->end()) ids->push_back(kPolarDecodeId);
+  load_polar_jobs(env);
+  std::array<int, 4> per_ring{};
+  std::vector<Job*> list;
+  for (auto& job : env.jobs) {
+    per_ring[job->ring]++;
+    list.push_back(job.get());
+  }
+  if (std::find(per_ring.begin(), per_ring.end(), 0) != per_ring.end())
+    env.sim.fail("the case leaves a ring without a job");
+  env.run_jobs(list, env.sim.watchdog);
+  env.sim.note("%d, %d, %d and %d jobs on rings 0 to 3 in %llu cycles", per_ring[0], per_ring[1], per_ring[2],
+               per_ring[3], (unsigned long long)env.sim.cycle);
+  env.finish();
+}
+
 // Loop-back: ring 1 encodes, the testbench adds the case's NumPy noise to the design's coded
 // bits, and ring 0 decodes them with the same descriptor fields.
 void test_encode_loop(Env& env) {

@@ -12,3 +12,4 @@ void test_encode_mix(Env& env);
 void test_encode_loop(Env& env);
 void test_encode_cycles(Env& env);
 void test_dr1_all_rings(Env& env);
+void test_gate(Env& env);

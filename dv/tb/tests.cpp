@@ -798,6 +798,7 @@ const std::vector<Entry> kTests = {
     {"enc-reset-mid", test_encode_reset, 2000000},
     {"enc-mix", test_encode_mix, 3000000},
     {"dr1-all-rings", test_dr1_all_rings, 4000000},
+    {"gate", test_gate, 200000},
     {"enc-loop", test_encode_loop, 1500000},
     {"enc-cycles", test_encode_cycles, 1500000},
     {"penc-a", test_encode_case, 1500000},

@@ -21,7 +21,7 @@ TOPTB_LIST := \
   enc-multi:307 enc-c152:308 enc-bg2-short:309 enc-crc16:310 enc-invalid:311 enc-err-read:312 \
   enc-err-write:313 enc-reset-mid:314 enc-mix:315 enc-loop:316 enc-cycles:317 \
   penc-a:331 penc-al:332 penc-pbch:333 penc-rnti:334 penc-e:335 penc-invalid:336 \
-  penc-err-write:337 penc-reset-mid:338 penc-mix:339
+  penc-err-write:337 penc-reset-mid:338 penc-mix:339 gate:401
 
 TOPTB_NAMES   := $(foreach t,$(TOPTB_LIST),$(firstword $(subst :, ,$(t))))
 TOPTB_TARGETS := $(addprefix test-top-,$(TOPTB_NAMES))
@@ -49,7 +49,7 @@ endif
 $(TOPTB_TARGETS): test-top-%: $(TOPTB_BIN)
 	@mkdir -p $(TOPTB_DIR)/$*
 	@case=dv/tests/cases/$*.case; out=$(TOPTB_DIR)/$*; gen=dv/tests/ldpc_image.py; \
-	case $* in pdec-*) gen=dv/tests/polar_image.py;; enc-*|penc-*|dr1-all-*) gen=dv/tests/encode_image.py;; esac; \
+	case $* in pdec-*) gen=dv/tests/polar_image.py;; enc-*|penc-*|dr1-all-*|gate) gen=dv/tests/encode_image.py;; esac; \
 	if [ -f $$case ] && ! { [ $$out/manifest.txt -nt $$case ] && [ $$out/manifest.txt -nt $$gen ] && \
 	  [ $$out/manifest.txt -nt dv/tests/ldpc_image.py ]; }; then \
 	  $(PYTHON) $$gen $$case $$out || exit 1; fi

@@ -201,6 +201,7 @@ def fine_curve(measure, guess, max_frames):
         for s, (errors, frames) in zip(need, measure(need, chunk)):
             counts[s][0] += errors
             counts[s][1] += frames
+            print(f"    {s:5.2f} dB  {counts[s][0]}/{counts[s][1]}", flush=True)
     raise RuntimeError("fine curve did not settle")
 
 
