@@ -17,7 +17,6 @@ GATE_JOBS    ?= 2
 # The cell models' specify blocks are ignored by Verilator, and their UDP tables are supported.
 $(GATE_BIN): $(GATE_NETLIST) $(TOPTB_DEPS) $(SFEC_MODEL_LIB)
 	@mkdir -p $(GATE_DIR)
-	@test -f $(GATE_NETLIST) || { echo "gate: no netlist at $(GATE_NETLIST)"; exit 1; }
 	$(VERILATOR) --cc --exe --build -j $(GATE_JOBS) -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
 	  --x-assign unique --x-initial unique --top-module sfec_top -Mdir $(GATE_DIR)/obj -o Vsfec_top \
 	  -CFLAGS "-std=c++17 -I$(abspath dv/tb) -I$(SFEC_MODEL_INC) -I$(abspath include)" \
@@ -32,9 +31,8 @@ gate-test: $(GATE_BIN)
 # RESET FROM X
 # Icarus keeps every flop and RAM word at X until the design sets it. Its elaboration needs
 # about 11 kB per cell.
-gate-reset:
+gate-reset: $(GATE_NETLIST)
 	@mkdir -p $(GATE_DIR)
-	@test -f $(GATE_NETLIST) || { echo "gate: no netlist at $(GATE_NETLIST)"; exit 1; }
 	iverilog -g2012 -o $(GATE_DIR)/reset.vvp -s sfec_gate_reset_tb dv/gate/sfec_gate_reset_tb.sv \
 	  $(GATE_CELLS) $(GATE_MACROS) $(GATE_NETLIST) > $(GATE_DIR)/reset_build.log 2>&1 \
 	  || (tail -40 $(GATE_DIR)/reset_build.log; false)
