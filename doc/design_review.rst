@@ -3,7 +3,8 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it and
 were given only the requirements and the plan. They worked concrete cases through it
-and reported the faults they could show. A second review added five more cases. The
+and reported the faults they could show. A second review added five more cases, and a
+review of the HARQ read-ahead and batched write-back added three (H-1 to H-3). The
 table keeps each case, its severity, the fix, and the test or run that covers it.
 Tests named ``test-top-*`` are top-level tests (``make test``).
 
@@ -127,3 +128,38 @@ Tests named ``test-top-*`` are top-level tests (``make test``).
      - The specification states the hardware's order: by 32-symbol group, then by
        bit index, then by symbol.
      - ``test-top-rev2-rep-order``, ``test-ldrr``
+   * - H-1
+     - Job A writes back without combining on process P, its bursts awaiting B. Job B,
+       a new TB inside A's region, fails its LLR read, writes nothing and poisons P at
+       once. A then releases and its clear removes B's entry, so C, B's
+       retransmission, combines A's values into another TB.
+     - high
+     - The poison table changes in ring order. A release takes effect only after
+       every older overlapping entry, with age kept as a blocker set per entry, never
+       read from the wrapping tag. A write-back job always makes an entry, also when
+       its first block is aborted.
+     - ``test-top-harq-ring-order`` (the exact sequence, five times with different
+       hold times of A's B responses), ``test-top-harq-table-random``, ``test-harq``
+   * - H-2
+     - A large region is poisoned by a HARQ write error and the next TB on the
+       process is smaller. Its clean write-back clears nothing, so every
+       retransmission on the process fails HARQ_DEP until eight such entries set the
+       sticky flag.
+     - medium
+     - A clean non-combining write-back drops the entries inside its region, trims
+       those it overlaps at one end and splits one that holds it strictly inside.
+       A split without an entry free before the decision sets the sticky flag.
+     - ``test-top-harq-trim``, ``test-top-harq-trim-edges``,
+       ``test-top-harq-split-sticky``, ``test-model``
+   * - H-3
+     - Stored values were requested only at a block's first LLR beat and never across
+       a job boundary, so single-block retransmissions paid a read latency a block
+       (about 81% busy at Z = 384 and 37% at Z = 96 packed), and combine-only TBs paid
+       it on every block.
+     - high
+     - Rate recovery sends a copy of each block command to ``sfec_harq`` when its
+       fetch takes the command, and the stored values are read from that copy across
+       jobs and for combine-only jobs once the interlock and poison checks pass.
+     - ``test-top-throughput-retx1`` and ``test-top-throughput-combine`` (97.8% and
+       97.7% busy). ``test-top-throughput-z96`` reaches 74% busy against 85% and is a
+       known issue.
