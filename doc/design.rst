@@ -827,6 +827,9 @@ Common blocks
   its entries in an ``sfec_ram_1r1w`` with a three-entry flop head, so it streams one
   entry a cycle. ``sfec_skid`` is a registered slice with a skid entry.
 - ``sfec_divider`` is a restoring divider, one quotient bit a cycle.
+  ``sfec_shift_modulo`` reduces a circulant shift modulo Z by restoring subtraction,
+  three quotient bits a stage over three stages, for the circulant generators of
+  ``sfec_ldctl`` and ``sfec_ldenc``.
   ``sfec_burst_split`` cuts a run of beats into bursts of up to 16 beats within a
   4 KB page. ``sfec_crc_pkg`` holds parallel CRC steps of up to 64 bits for the six
   polynomials.

@@ -5,6 +5,7 @@ rtl/common/sfec_fifo.sv
 rtl/common/sfec_ram_fifo.sv
 rtl/common/sfec_skid.sv
 rtl/common/sfec_divider.sv
+rtl/common/sfec_shift_modulo.sv
 rtl/common/sfec_burst_split.sv
 rtl/common/sfec_chk_handshake.sv
 rtl/common/sfec_fifo_chk.sv

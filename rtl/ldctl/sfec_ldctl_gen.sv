@@ -24,8 +24,6 @@ module sfec_ldctl_gen
   localparam int unsigned ReduceStages = 3;
   localparam int unsigned Stages = ReduceStages + 2;
   localparam int unsigned QuotientBits = 8;  // shifts are below 384 and Z at least 2
-  localparam int unsigned StepsPerStage = 3;
-  localparam int unsigned WideWidth = ShiftWidth + QuotientBits;
   localparam int unsigned EntryWidth = sfec_tables_pkg::EntryIndexWidth;
   localparam int unsigned Bg2EntryWidth = $clog2(sfec_tables_pkg::Bg2Entries);
 
@@ -113,11 +111,12 @@ module sfec_ldctl_gen
   end
 
   // SHIFT LOOKUP AND MODULO Z
-  // Restoring reduction by Z times 128 down to Z, three steps per stage.
-  circulant_t [Stages-1:0] stage_data;
+  circulant_t [1:0] stage_data;
   logic [EntryWidth-1:0] stage_entry;
   circulant_t fetched;
-  circulant_t [ReduceStages-1:0] reduced;
+  circulant_t reduced_payload;
+  circulant_t reduced;
+  logic [ShiftWidth-1:0] reduced_shift;
   sfec_tables_pkg::bg_entry_t entry;
 
   always_comb begin
@@ -126,23 +125,6 @@ module sfec_ldctl_gen
     fetched = stage_data[0];
     fetched.column = entry.column;
     fetched.shift = entry.shift[z_set];
-  end
-
-  always_comb begin
-    for (int unsigned stage = 0; stage < ReduceStages; stage++) begin
-      reduced[stage] = stage_data[stage+1];
-      for (int unsigned step = 0; step < StepsPerStage; step++) begin
-        int unsigned power;
-        logic [WideWidth-1:0] multiple;
-        power = QuotientBits - 1 - (stage * StepsPerStage + step);
-        if (stage * StepsPerStage + step < QuotientBits) begin
-          multiple = WideWidth'(z) << power;
-          if (WideWidth'(reduced[stage].shift) >= multiple) begin
-            reduced[stage].shift = ShiftWidth'(WideWidth'(reduced[stage].shift) - multiple);
-          end
-        end
-      end
-    end
   end
 
   always_ff @(posedge clk) begin
@@ -159,9 +141,26 @@ module sfec_ldctl_gen
     stage_data[0] <= lookup;
     stage_entry   <= entry_index;
     stage_data[1] <= fetched;
-    for (int unsigned stage = 0; stage < ReduceStages; stage++) begin
-      stage_data[stage+2] <= reduced[stage];
-    end
+  end
+
+  sfec_shift_modulo #(
+      .ShiftWidth  (ShiftWidth),
+      .ZWidth      (ZWidth),
+      .PayloadWidth($bits(circulant_t)),
+      .QuotientBits(QuotientBits),
+      .Stages      (ReduceStages)
+  ) u_modulo (
+      .clk        (clk),
+      .z          (z),
+      .shift_in   (stage_data[1].shift),
+      .payload_in (stage_data[1]),
+      .shift_out  (reduced_shift),
+      .payload_out(reduced_payload)
+  );
+
+  always_comb begin
+    reduced = reduced_payload;
+    reduced.shift = reduced_shift;
   end
 
   // QUEUE
@@ -198,7 +197,7 @@ module sfec_ldctl_gen
 
   always_ff @(posedge clk) begin
     if (push) begin
-      queue[tail] <= stage_data[Stages-1];
+      queue[tail] <= reduced;
     end
   end
 

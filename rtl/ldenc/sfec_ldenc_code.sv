@@ -26,9 +26,7 @@ module sfec_ldenc_code
   localparam int unsigned QueueDepth = 8;
   localparam int unsigned QueueCountWidth = $clog2(QueueDepth + 1);
   localparam int unsigned ReduceStages = 3;
-  localparam int unsigned StepsPerStage = 3;
   localparam int unsigned QuotientBits = 8;  // shifts are below 384 and Z at least 2
-  localparam int unsigned WideWidth = ShiftWidth + QuotientBits;
   localparam int unsigned GenStages = ReduceStages + 3;
   localparam int unsigned CoreRows = 4;
   localparam logic [ShiftWidth-1:0] LaneCount = ShiftWidth'(NumLanes);
@@ -223,10 +221,13 @@ module sfec_ldenc_code
   end
 
   // SHIFT LOOKUP AND MODULO Z
-  op_t [GenStages-1:0] stage_op;
+  op_t [1:0] stage_op;
   logic [EntryWidth-1:0] stage_entry;
   op_t fetched;
-  op_t [ReduceStages-1:0] reduced;
+  op_t reduced_payload;
+  op_t reduced;
+  op_t final_op_q;
+  logic [ShiftWidth-1:0] reduced_shift;
   logic [ShiftWidth-1:0] table_shift;
 
   assign table_shift = base_graph ?
@@ -236,23 +237,6 @@ module sfec_ldenc_code
   always_comb begin
     fetched = stage_op[0];
     fetched.shift = fetched.no_shift ? '0 : table_shift;
-  end
-
-  always_comb begin
-    for (int unsigned stage = 0; stage < ReduceStages; stage++) begin
-      reduced[stage] = stage_op[stage+1];
-      for (int unsigned step = 0; step < StepsPerStage; step++) begin
-        int unsigned power;
-        logic [WideWidth-1:0] multiple;
-        power = QuotientBits - 1 - (stage * StepsPerStage + step);
-        if (stage * StepsPerStage + step < QuotientBits) begin
-          multiple = WideWidth'(z) << power;
-          if (WideWidth'(reduced[stage].shift) >= multiple) begin
-            reduced[stage].shift = ShiftWidth'(WideWidth'(reduced[stage].shift) - multiple);
-          end
-        end
-      end
-    end
   end
 
   always_ff @(posedge clk) begin
@@ -267,12 +251,32 @@ module sfec_ldenc_code
     stage_op[0] <= walk_op;
     stage_entry <= entry_q;
     stage_op[1] <= fetched;
-    for (int unsigned stage = 0; stage < ReduceStages; stage++) begin
-      stage_op[stage+2] <= reduced[stage];
-    end
-    stage_op[GenStages-1] <= stage_op[GenStages-2];
-    if (stage_op[GenStages-2].negate && stage_op[GenStages-2].shift != '0) begin
-      stage_op[GenStages-1].shift <= z - stage_op[GenStages-2].shift;
+  end
+
+  sfec_shift_modulo #(
+      .ShiftWidth  (ShiftWidth),
+      .ZWidth      (ZWidth),
+      .PayloadWidth($bits(op_t)),
+      .QuotientBits(QuotientBits),
+      .Stages      (ReduceStages)
+  ) u_modulo (
+      .clk        (clk),
+      .z          (z),
+      .shift_in   (stage_op[1].shift),
+      .payload_in (stage_op[1]),
+      .shift_out  (reduced_shift),
+      .payload_out(reduced_payload)
+  );
+
+  always_comb begin
+    reduced = reduced_payload;
+    reduced.shift = reduced_shift;
+  end
+
+  always_ff @(posedge clk) begin
+    final_op_q <= reduced;
+    if (reduced.negate && reduced.shift != '0) begin
+      final_op_q.shift <= z - reduced.shift;
     end
   end
 
@@ -297,7 +301,7 @@ module sfec_ldenc_code
       .rst_n    (rst_n),
       .in_valid (stage_valid[GenStages-1]),
       .in_ready (queue_in_ready),
-      .in_data  (stage_op[GenStages-1]),
+      .in_data  (final_op_q),
       .out_valid(queue_valid),
       .out_ready(pop),
       .out_data (head),
