@@ -409,6 +409,11 @@ Bound checkers
 Every checker is a module ``sfec_<unit>_chk`` bound into its unit with ``bind`` and
 listed in the unit's file list after the design. Handshake rules (valid held until
 ready, payload stable, valid known) come from ``sfec_chk_handshake``.
+The burst rules of a DMA client (4 KB, W after its AW with WLAST in place, no empty
+strobes, B only for an outstanding burst, read beats only against a request) come from
+``sfec_dma_client_wr_chk`` and ``sfec_dma_client_rd_chk``, bound beside the unit's
+own checker into ``sfec_tbcrc``, ``sfec_tbcrc_enc``, ``sfec_ldenc``, ``sfec_pfront``
+and ``sfec_polar_writer``.
 
 .. list-table::
    :header-rows: 1

@@ -8,12 +8,8 @@ module sfec_polar_writer_chk
     input logic                           done,
     input logic                           aw_valid,
     input logic                           aw_ready,
-    input beat_addr_t                     aw_addr,
-    input logic       [BurstLenWidth-1:0] aw_len,
     input logic                           w_valid,
     input logic                           w_ready,
-    input beat_t                          w_data,
-    input strb_t                          w_strb,
     input logic                           w_last,
     input logic                           b_valid
 );
@@ -22,32 +18,10 @@ module sfec_polar_writer_chk
 
   typedef logic [CountWidth-1:0] count_t;
 
-  sfec_chk_handshake #(
-      .Width(BeatAddrWidth + BurstLenWidth)
-  ) u_aw_chk (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .valid  (aw_valid),
-      .ready  (aw_ready),
-      .payload({aw_addr, aw_len})
-  );
-
-  sfec_chk_handshake #(
-      .Width(DataWidth + StrbWidth + 1)
-  ) u_w_chk (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .valid  (w_valid),
-      .ready  (w_ready),
-      .payload({w_data, w_strb, w_last})
-  );
-
   // BURST TRACKING
   logic                       aw_take;
   logic                       w_take;
   logic                       in_burst_q;
-  logic   [BurstLenWidth-1:0] burst_len_q;
-  logic   [BurstLenWidth-1:0] beat_q;
   count_t                     outstanding_q;
   logic                       busy_q;
 
@@ -57,17 +31,13 @@ module sfec_polar_writer_chk
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       in_burst_q    <= 1'b0;
-      beat_q        <= '0;
       outstanding_q <= '0;
       busy_q        <= 1'b0;
     end else begin
       if (aw_take) begin
-        in_burst_q  <= 1'b1;
-        burst_len_q <= aw_len;
-        beat_q      <= '0;
-      end else if (w_take) begin
-        beat_q <= beat_q + 1'b1;
-        if (w_last) in_burst_q <= 1'b0;
+        in_burst_q <= 1'b1;
+      end else if (w_take && w_last) begin
+        in_burst_q <= 1'b0;
       end
       outstanding_q <= outstanding_q + count_t'(aw_take) - count_t'(b_valid);
       if (start) busy_q <= 1'b1;
@@ -80,26 +50,9 @@ module sfec_polar_writer_chk
   assert property (@(posedge clk) !rst_n |-> !aw_valid && !w_valid)
   else $error("polar writer active during reset");
 
-  a_beat_inside_burst :
-  assert property (@(posedge clk) disable iff (!rst_n) w_valid |-> in_burst_q)
-  else $error("write beat offered outside an accepted burst");
-
   a_one_burst_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n) aw_valid |-> !in_burst_q)
   else $error("burst address offered before the previous burst's beats");
-
-  a_last_position :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      w_valid |-> (w_last == (beat_q == burst_len_q)))
-  else $error("w_last does not match the burst length");
-
-  a_strobe :
-  assert property (@(posedge clk) disable iff (!rst_n) w_valid |-> (w_strb != '0))
-  else $error("write beat with no byte enabled");
-
-  a_response_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> (outstanding_q != '0))
-  else $error("write response without an outstanding burst");
 
   a_done_after_responses :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -119,8 +72,20 @@ bind sfec_polar_writer sfec_polar_writer_chk u_writer_chk (
     .done    (done),
     .aw_valid(out_wr.aw_valid),
     .aw_ready(out_wr.aw_ready),
+    .w_valid (out_wr.w_valid),
+    .w_ready (out_wr.w_ready),
+    .w_last  (out_wr.w_last),
+    .b_valid (out_wr.b_valid)
+);
+
+bind sfec_polar_writer sfec_dma_client_wr_chk u_out_wr_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .aw_valid(out_wr.aw_valid),
+    .aw_ready(out_wr.aw_ready),
     .aw_addr (out_wr.aw_addr),
     .aw_len  (out_wr.aw_len),
+    .aw_tag  (out_wr.aw_tag),
     .w_valid (out_wr.w_valid),
     .w_ready (out_wr.w_ready),
     .w_data  (out_wr.w_data),

@@ -13,15 +13,7 @@ module sfec_ldenc_chk
     input logic                           done_ready,
     input logic                           done_error,
     input logic                           aw_valid,
-    input logic                           aw_ready,
-    input beat_addr_t                     aw_addr,
-    input logic       [BurstLenWidth-1:0] aw_len,
-    input dma_tag_t                       aw_tag,
     input logic                           w_valid,
-    input logic                           w_ready,
-    input beat_t                          w_data,
-    input strb_t                          w_strb,
-    input logic                           w_last,
     input logic                           b_valid,
     // INTERNAL STATE
     input logic                           cmd_first,
@@ -39,9 +31,7 @@ module sfec_ldenc_chk
     input logic                           response_ready
 );
 
-  localparam int unsigned PageBeatsLog2 = 6;
   localparam int unsigned CountWidth = 16;
-  localparam logic [PageBeatsLog2:0] PageBeats = 1 << PageBeatsLog2;
 
   // HANDSHAKES
   sfec_chk_handshake #(
@@ -52,26 +42,6 @@ module sfec_ldenc_chk
       .valid  (done_valid),
       .ready  (done_ready),
       .payload(done_error)
-  );
-
-  sfec_chk_handshake #(
-      .Width(BeatAddrWidth + BurstLenWidth + DmaTagWidth)
-  ) u_aw_chk (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .valid  (aw_valid),
-      .ready  (aw_ready),
-      .payload({aw_addr, aw_len, aw_tag})
-  );
-
-  sfec_chk_handshake #(
-      .Width(DataWidth + StrbWidth + 1)
-  ) u_w_chk (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .valid  (w_valid),
-      .ready  (w_ready),
-      .payload({w_data, w_strb, w_last})
   );
 
   // RESET
@@ -99,54 +69,6 @@ module sfec_ldenc_chk
   a_out_linear_full :
   assert property (@(posedge clk) disable iff (!rst_n) out_busy |-> linear_full[out_linear])
   else $error("the output stage reads a linear buffer that is not full");
-
-  // BURSTS
-  a_burst_in_page :
-  assert property (@(posedge clk) disable iff (!rst_n) aw_valid |->
-      ({1'b0, aw_addr[PageBeatsLog2-1:0]} + {{(PageBeatsLog2 - BurstLenWidth + 1) {1'b0}}, aw_len})
-      < PageBeats)
-  else $error("a coded-bit burst crosses a 4 KB page");
-
-  // W beats follow their address, and the last beat of each burst carries w_last.
-  logic [CountWidth-1:0] beats_owed_q;
-  logic [CountWidth-1:0] beat_q;
-  logic [BurstLenWidth-1:0] len_queue_q[$];
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      beats_owed_q <= '0;
-    end else begin
-      beats_owed_q <= beats_owed_q + ((aw_valid && aw_ready) ? CountWidth'(aw_len) + 1'b1 : '0) -
-          CountWidth'(w_valid && w_ready);
-    end
-  end
-
-  a_w_after_aw :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      w_valid |-> (beats_owed_q != '0) || (aw_valid && aw_ready))
-  else $error("a W beat before its burst address");
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      beat_q <= '0;
-      len_queue_q.delete();
-    end else begin
-      if (aw_valid && aw_ready) len_queue_q.push_back(aw_len);
-      if (w_valid && w_ready) begin
-        if (len_queue_q.size() != 0) begin
-          if (w_last != (beat_q == CountWidth'(len_queue_q[0]))) begin
-            $error("w_last does not mark the last beat of its burst");
-          end
-          if (w_last) begin
-            beat_q <= '0;
-            void'(len_queue_q.pop_front());
-          end else begin
-            beat_q <= beat_q + 1'b1;
-          end
-        end
-      end
-    end
-  end
 
   a_response_room :
   assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> response_ready)
@@ -181,15 +103,7 @@ bind sfec_ldenc sfec_ldenc_chk u_ldenc_chk (
     .done_ready    (enc.done_ready),
     .done_error    (enc.done_error),
     .aw_valid      (coded_wr.aw_valid),
-    .aw_ready      (coded_wr.aw_ready),
-    .aw_addr       (coded_wr.aw_addr),
-    .aw_len        (coded_wr.aw_len),
-    .aw_tag        (coded_wr.aw_tag),
     .w_valid       (coded_wr.w_valid),
-    .w_ready       (coded_wr.w_ready),
-    .w_data        (coded_wr.w_data),
-    .w_strb        (coded_wr.w_strb),
-    .w_last        (coded_wr.w_last),
     .b_valid       (coded_wr.b_valid),
     .cmd_first     (enc.cmd.first),
     .load_busy     (u_load.busy_q),
@@ -204,4 +118,20 @@ bind sfec_ldenc sfec_ldenc_chk u_ldenc_chk (
     .out_linear    (out_linear_q),
     .linear_full   (linear_full_q),
     .response_ready(u_wr.response_ready)
+);
+
+bind sfec_ldenc sfec_dma_client_wr_chk u_coded_wr_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .aw_valid(coded_wr.aw_valid),
+    .aw_ready(coded_wr.aw_ready),
+    .aw_addr (coded_wr.aw_addr),
+    .aw_len  (coded_wr.aw_len),
+    .aw_tag  (coded_wr.aw_tag),
+    .w_valid (coded_wr.w_valid),
+    .w_ready (coded_wr.w_ready),
+    .w_data  (coded_wr.w_data),
+    .w_strb  (coded_wr.w_strb),
+    .w_last  (coded_wr.w_last),
+    .b_valid (coded_wr.b_valid)
 );

@@ -13,10 +13,6 @@ module sfec_pfront_chk
     input logic                                               cpl_ready,
     input cpl_record_t                                        cpl_record,
     input logic                                               req_valid,
-    input logic                                               req_ready,
-    input beat_addr_t                                         req_addr,
-    input logic        [     BurstLenWidth-1:0]               req_len,
-    input logic                                               rsp_valid,
     input logic                                               rsp_ready,
     input logic                                               in_valid,
     input logic                                               in_ready,
@@ -51,16 +47,6 @@ module sfec_pfront_chk
       .valid  (cpl_valid),
       .ready  (cpl_ready),
       .payload(cpl_record)
-  );
-
-  sfec_chk_handshake #(
-      .Width(BeatAddrWidth + BurstLenWidth)
-  ) u_req_chk (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .valid  (req_valid),
-      .ready  (req_ready),
-      .payload({req_addr, req_len})
   );
 
   sfec_chk_handshake #(
@@ -120,24 +106,6 @@ module sfec_pfront_chk
       desc_take |-> (queue_count < (QueueWidth + 1)'(QueueDepth)))
   else $error("more descriptors in flight than the checker tracks");
 
-  // READ BURSTS
-  logic [BeatCountWidth-1:0] requested_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      requested_q <= '0;
-    end else begin
-      requested_q <= requested_q
-          + ((req_valid && req_ready) ? BeatCountWidth'(req_len) + 1'b1 : '0)
-          - BeatCountWidth'(rsp_valid && rsp_ready);
-    end
-  end
-
-  a_response_requested :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_valid && rsp_ready |-> (requested_q != '0))
-  else $error("LLR beat without an outstanding request");
-
   // STORE OWNERSHIP
   a_fetch_into_free_store :
   assert property (@(posedge clk) disable iff (!rst_n) fetch_start |-> fetch_done)
@@ -188,10 +156,6 @@ bind sfec_pfront sfec_pfront_chk u_pfront_chk (
     .cpl_ready    (cpl.ready),
     .cpl_record   (cpl.record),
     .req_valid    (llr_rd.req_valid),
-    .req_ready    (llr_rd.req_ready),
-    .req_addr     (llr_rd.req_addr),
-    .req_len      (llr_rd.req_len),
-    .rsp_valid    (llr_rd.rsp_valid),
     .rsp_ready    (llr_rd.rsp_ready),
     .in_valid     (pol.in_valid),
     .in_ready     (pol.in_ready),
@@ -209,4 +173,15 @@ bind sfec_pfront sfec_pfront_chk u_pfront_chk (
     .recover_start(recover_start),
     .recover_idle (recover_idle),
     .segment_valid(segment_valid)
+);
+
+bind sfec_pfront sfec_dma_client_rd_chk u_llr_rd_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .req_valid(llr_rd.req_valid),
+    .req_ready(llr_rd.req_ready),
+    .req_addr (llr_rd.req_addr),
+    .req_len  (llr_rd.req_len),
+    .rsp_valid(llr_rd.rsp_valid),
+    .rsp_ready(llr_rd.rsp_ready)
 );

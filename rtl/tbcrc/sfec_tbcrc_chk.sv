@@ -25,14 +25,8 @@ module sfec_tbcrc_chk
     input logic                            hd1_eop,
     input logic                            aw_valid,
     input logic                            aw_ready,
-    input beat_addr_t                      aw_addr,
-    input logic        [BurstLenWidth-1:0] aw_len,
-    input dma_tag_t                        aw_tag,
+    input job_tag_t                        aw_job,
     input logic                            w_valid,
-    input logic                            w_ready,
-    input beat_t                           w_data,
-    input strb_t                           w_strb,
-    input logic                            w_last,
     input logic                            evt_llr_valid,
     input job_tag_t                        evt_llr_job,
     input logic                            evt_harq_valid,
@@ -50,8 +44,6 @@ module sfec_tbcrc_chk
 
   localparam int unsigned QueueDepth = NumJobs;
   localparam int unsigned QueueWidth = $clog2(QueueDepth);
-  localparam int unsigned BurstQueueDepth = 32;
-  localparam int unsigned BurstQueueWidth = $clog2(BurstQueueDepth);
 
   // HANDSHAKES
   sfec_chk_handshake #(
@@ -72,26 +64,6 @@ module sfec_tbcrc_chk
       .valid  (cpl_valid),
       .ready  (cpl_ready),
       .payload(cpl_record)
-  );
-
-  sfec_chk_handshake #(
-      .Width(BeatAddrWidth + BurstLenWidth + DmaTagWidth)
-  ) u_aw_chk (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .valid  (aw_valid),
-      .ready  (aw_ready),
-      .payload({aw_addr, aw_len, aw_tag})
-  );
-
-  sfec_chk_handshake #(
-      .Width(DataWidth + StrbWidth + 1)
-  ) u_w_chk (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .valid  (w_valid),
-      .ready  (w_ready),
-      .payload({w_data, w_strb, w_last})
   );
 
   // RESET
@@ -226,13 +198,8 @@ module sfec_tbcrc_chk
   else $error("hd1 block framing broken");
 
   // PAYLOAD WRITES
-  logic     aw_take;
-  logic     aw_fresh;
-  logic     aw_pending;
-  job_tag_t aw_job;
-
-  assign aw_take = aw_valid && aw_ready;
-  assign aw_job  = aw_tag[JobTagWidth-1:0];
+  logic aw_fresh;
+  logic aw_pending;
 
   logic [NumJobs-1:0] job_error_q;
 
@@ -255,56 +222,6 @@ module sfec_tbcrc_chk
   a_write_job_busy :
   assert property (@(posedge clk) disable iff (!rst_n) aw_valid |-> job_busy[aw_job])
   else $error("payload write for a job not in the TB table");
-
-  a_burst_in_page :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      aw_valid |-> (7'(aw_addr[5:0]) + 7'(aw_len)) < 7'd64)
-  else $error("payload burst crosses a 4 KB page");
-
-  // W beats follow their own address, burst by burst
-  logic [BurstLenWidth-1:0] burst_len[BurstQueueDepth];
-  logic [BurstQueueWidth-1:0] burst_head;
-  logic [BurstQueueWidth-1:0] burst_tail;
-  logic [BurstQueueWidth:0] burst_count;
-  logic [BurstLenWidth-1:0] beat_count;
-  logic w_take;
-
-  assign w_take = w_valid && w_ready;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      burst_head  <= '0;
-      burst_tail  <= '0;
-      burst_count <= '0;
-      beat_count  <= '0;
-    end else begin
-      if (aw_take) begin
-        burst_len[burst_tail] <= aw_len;
-        burst_tail <= burst_tail + 1'b1;
-      end
-      if (w_take) begin
-        beat_count <= w_last ? '0 : (beat_count + 1'b1);
-        if (w_last) begin
-          burst_head <= burst_head + 1'b1;
-        end
-      end
-      burst_count <= burst_count + (BurstQueueWidth + 1)'(aw_take) -
-          (BurstQueueWidth + 1)'(w_take && w_last);
-    end
-  end
-
-  a_w_after_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) w_valid |-> burst_count != '0)
-  else $error("write data before its address");
-
-  a_w_last_position :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      w_valid && (burst_count != '0) |-> (w_last == (beat_count == burst_len[burst_head])))
-  else $error("w_last does not match the burst length");
-
-  a_w_strobe :
-  assert property (@(posedge clk) disable iff (!rst_n) w_valid |-> w_strb != '0)
-  else $error("payload beat with no byte enabled");
 
   // BUFFER LIMITS
   a_burst_queue_room :
@@ -344,14 +261,8 @@ bind sfec_tbcrc sfec_tbcrc_chk u_tbcrc_chk (
     .hd1_eop          (hd1.eop),
     .aw_valid         (payload_wr.aw_valid),
     .aw_ready         (payload_wr.aw_ready),
-    .aw_addr          (payload_wr.aw_addr),
-    .aw_len           (payload_wr.aw_len),
-    .aw_tag           (payload_wr.aw_tag),
+    .aw_job           (payload_wr.aw_tag[sfec_pkg::JobTagWidth-1:0]),
     .w_valid          (payload_wr.w_valid),
-    .w_ready          (payload_wr.w_ready),
-    .w_data           (payload_wr.w_data),
-    .w_strb           (payload_wr.w_strb),
-    .w_last           (payload_wr.w_last),
     .evt_llr_valid    (evt_llr.valid),
     .evt_llr_job      (evt_llr.job),
     .evt_harq_valid   (evt_harq.valid),
@@ -364,4 +275,20 @@ bind sfec_tbcrc sfec_tbcrc_chk u_tbcrc_chk (
     .write_push_ready (u_wbuf.write_push_ready),
     .output_push      (u_wbuf.read_pending_q),
     .output_push_ready(u_wbuf.output_in_ready)
+);
+
+bind sfec_tbcrc sfec_dma_client_wr_chk u_payload_wr_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .aw_valid(payload_wr.aw_valid),
+    .aw_ready(payload_wr.aw_ready),
+    .aw_addr (payload_wr.aw_addr),
+    .aw_len  (payload_wr.aw_len),
+    .aw_tag  (payload_wr.aw_tag),
+    .w_valid (payload_wr.w_valid),
+    .w_ready (payload_wr.w_ready),
+    .w_data  (payload_wr.w_data),
+    .w_strb  (payload_wr.w_strb),
+    .w_last  (payload_wr.w_last),
+    .b_valid (payload_wr.b_valid)
 );

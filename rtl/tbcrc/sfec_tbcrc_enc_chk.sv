@@ -13,8 +13,6 @@ module sfec_tbcrc_enc_chk
     input logic                            cpl_ready,
     input cpl_record_t                     cpl_record,
     input logic                            req_valid,
-    input logic                            req_ready,
-    input beat_addr_t                      req_addr,
     input logic        [BurstLenWidth-1:0] req_len,
     input logic                            rsp_valid,
     input logic                            cmd_valid,
@@ -45,16 +43,6 @@ module sfec_tbcrc_enc_chk
       .valid  (cpl_valid),
       .ready  (cpl_ready),
       .payload(cpl_record)
-  );
-
-  sfec_chk_handshake #(
-      .Width(BeatAddrWidth + BurstLenWidth)
-  ) u_req_chk (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .valid  (req_valid),
-      .ready  (req_ready),
-      .payload({req_addr, req_len})
   );
 
   sfec_chk_handshake #(
@@ -150,8 +138,6 @@ bind sfec_tbcrc_enc sfec_tbcrc_enc_chk u_tbcrc_enc_chk (
     .cpl_ready (cpl.ready),
     .cpl_record(cpl.record),
     .req_valid (payload_rd.req_valid),
-    .req_ready (payload_rd.req_ready),
-    .req_addr  (payload_rd.req_addr),
     .req_len   (payload_rd.req_len),
     .rsp_valid (payload_rd.rsp_valid),
     .cmd_valid (enc.cmd_valid),
@@ -166,4 +152,15 @@ bind sfec_tbcrc_enc sfec_tbcrc_enc_chk u_tbcrc_enc_chk (
     .done_ready(enc.done_ready),
     .reserved  (u_read.reserved_q),
     .beat_room (u_read.buffer_ready)
+);
+
+bind sfec_tbcrc_enc sfec_dma_client_rd_chk u_payload_rd_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .req_valid(payload_rd.req_valid),
+    .req_ready(payload_rd.req_ready),
+    .req_addr (payload_rd.req_addr),
+    .req_len  (payload_rd.req_len),
+    .rsp_valid(payload_rd.rsp_valid),
+    .rsp_ready(payload_rd.rsp_ready)
 );
