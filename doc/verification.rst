@@ -414,6 +414,9 @@ strobes, B only for an outstanding burst, read beats only against a request) com
 ``sfec_dma_client_wr_chk`` and ``sfec_dma_client_rd_chk``, bound beside the unit's
 own checker into ``sfec_tbcrc``, ``sfec_tbcrc_enc``, ``sfec_ldenc``, ``sfec_pfront``
 and ``sfec_polar_writer``.
+The checkers of ``sfec_pfront``, ``sfec_penc`` and the encode side of ``sfec_tbcrc``
+take their completion order (every accepted descriptor completed once, in ring order)
+from ``sfec_chk_ring_order``.
 
 .. list-table::
    :header-rows: 1

@@ -35,32 +35,18 @@ module sfec_penc_chk
   else $error("a polar encoder port is active during reset");
 
   // COMPLETION ORDER
-  // One job is in flight at a time, so its completion carries the index just accepted.
-  logic        pending_q;
-  ring_index_t index_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pending_q <= 1'b0;
-    end else if (desc_valid && desc_ready) begin
-      pending_q <= 1'b1;
-    end else if (cpl_valid && cpl_ready) begin
-      pending_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (desc_valid && desc_ready) index_q <= desc_index;
-  end
-
-  a_one_job :
-  assert property (@(posedge clk) disable iff (!rst_n) desc_valid && desc_ready |-> !pending_q)
-  else $error("descriptor accepted while a job is in flight");
-
-  a_completion_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_valid |-> pending_q && (cpl_record.desc_index == index_q))
-  else $error("completion without its descriptor or out of order");
+  sfec_chk_ring_order #(
+      .Depth(1)
+  ) u_order_chk (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .desc_valid(desc_valid),
+      .desc_ready(desc_ready),
+      .desc_index(desc_index),
+      .cpl_valid (cpl_valid),
+      .cpl_ready (cpl_ready),
+      .cpl_index (cpl_record.desc_index)
+  );
 
   // WRITES
   a_write_after_code :

@@ -34,7 +34,6 @@ module sfec_pfront_chk
 );
 
   localparam int unsigned QueueDepth = 8;
-  localparam int unsigned QueueWidth = $clog2(QueueDepth);
   localparam int unsigned BeatCountWidth = 12;
   localparam int unsigned StreamWidth = $bits(polar_cw_t) + $bits(in_llr) + $bits(in_kind) + 1;
 
@@ -66,45 +65,18 @@ module sfec_pfront_chk
   else $error("a polar front end port is active during reset");
 
   // COMPLETION ORDER
-  // Every accepted descriptor completes exactly once, in the order it arrived.
-  ring_index_t                  queue_index [QueueDepth];
-  logic        [QueueWidth-1:0] queue_head;
-  logic        [QueueWidth-1:0] queue_tail;
-  logic        [  QueueWidth:0] queue_count;
-  logic                         desc_take;
-  logic                         cpl_take;
-
-  assign desc_take = desc_valid && desc_ready;
-  assign cpl_take  = cpl_valid && cpl_ready;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      queue_head  <= '0;
-      queue_tail  <= '0;
-      queue_count <= '0;
-    end else begin
-      if (desc_take) begin
-        queue_index[queue_tail] <= desc_index;
-        queue_tail <= queue_tail + 1'b1;
-      end
-      if (cpl_take) queue_head <= queue_head + 1'b1;
-      queue_count <= queue_count + (QueueWidth + 1)'(desc_take) - (QueueWidth + 1)'(cpl_take);
-    end
-  end
-
-  a_completion_has_descriptor :
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> (queue_count != '0))
-  else $error("completion without an outstanding descriptor");
-
-  a_completion_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_valid |-> (cpl_record.desc_index == queue_index[queue_head]))
-  else $error("completion out of ring order");
-
-  a_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      desc_take |-> (queue_count < (QueueWidth + 1)'(QueueDepth)))
-  else $error("more descriptors in flight than the checker tracks");
+  sfec_chk_ring_order #(
+      .Depth(QueueDepth)
+  ) u_order_chk (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .desc_valid(desc_valid),
+      .desc_ready(desc_ready),
+      .desc_index(desc_index),
+      .cpl_valid (cpl_valid),
+      .cpl_ready (cpl_ready),
+      .cpl_index (cpl_record.desc_index)
+  );
 
   // STORE OWNERSHIP
   a_fetch_into_free_store :

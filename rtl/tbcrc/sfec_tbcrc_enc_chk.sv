@@ -32,7 +32,6 @@ module sfec_tbcrc_enc_chk
 
   localparam int unsigned BufferBeats = 32;
   localparam int unsigned QueueDepth = 16;
-  localparam int unsigned QueueWidth = $clog2(QueueDepth);
 
   // HANDSHAKES
   sfec_chk_handshake #(
@@ -87,40 +86,18 @@ module sfec_tbcrc_enc_chk
   else $error("a payload beat found the buffer full");
 
   // COMPLETION ORDER
-  // Every accepted descriptor completes once, in the order it arrived.
-  ring_index_t                  queue_index [QueueDepth];
-  logic        [QueueWidth-1:0] queue_head;
-  logic        [QueueWidth-1:0] queue_tail;
-  logic        [  QueueWidth:0] queue_count;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      queue_head  <= '0;
-      queue_tail  <= '0;
-      queue_count <= '0;
-    end else begin
-      if (desc_valid && desc_ready) begin
-        queue_index[queue_tail] <= desc_index;
-        queue_tail <= queue_tail + 1'b1;
-      end
-      if (cpl_valid && cpl_ready) queue_head <= queue_head + 1'b1;
-      queue_count <= queue_count + (QueueWidth + 1)'(desc_valid && desc_ready) -
-          (QueueWidth + 1)'(cpl_valid && cpl_ready);
-    end
-  end
-
-  a_cpl_has_job :
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> queue_count != '0)
-  else $error("a completion without an outstanding descriptor");
-
-  a_cpl_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_valid && queue_count != '0 |-> cpl_record.desc_index == queue_index[queue_head])
-  else $error("completion out of ring order");
-
-  a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= (QueueWidth + 1)'(QueueDepth))
-  else $error("more encode jobs in flight than the checker tracks");
+  sfec_chk_ring_order #(
+      .Depth(QueueDepth)
+  ) u_order_chk (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .desc_valid(desc_valid),
+      .desc_ready(desc_ready),
+      .desc_index(desc_index),
+      .cpl_valid (cpl_valid),
+      .cpl_ready (cpl_ready),
+      .cpl_index (cpl_record.desc_index)
+  );
 
   a_done_wanted :
   assert property (@(posedge clk) disable iff (!rst_n) done_ready |-> done_valid)
