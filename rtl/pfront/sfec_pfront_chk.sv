@@ -13,10 +13,6 @@ module sfec_pfront_chk
     input logic                                               cpl_ready,
     input cpl_record_t                                        cpl_record,
     input logic                                               req_valid,
-    input logic                                               req_ready,
-    input beat_addr_t                                         req_addr,
-    input logic        [     BurstLenWidth-1:0]               req_len,
-    input logic                                               rsp_valid,
     input logic                                               rsp_ready,
     input logic                                               in_valid,
     input logic                                               in_ready,
@@ -38,7 +34,6 @@ module sfec_pfront_chk
 );
 
   localparam int unsigned QueueDepth = 8;
-  localparam int unsigned QueueWidth = $clog2(QueueDepth);
   localparam int unsigned BeatCountWidth = 12;
   localparam int unsigned StreamWidth = $bits(polar_cw_t) + $bits(in_llr) + $bits(in_kind) + 1;
 
@@ -51,16 +46,6 @@ module sfec_pfront_chk
       .valid  (cpl_valid),
       .ready  (cpl_ready),
       .payload(cpl_record)
-  );
-
-  sfec_chk_handshake #(
-      .Width(BeatAddrWidth + BurstLenWidth)
-  ) u_req_chk (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .valid  (req_valid),
-      .ready  (req_ready),
-      .payload({req_addr, req_len})
   );
 
   sfec_chk_handshake #(
@@ -80,63 +65,18 @@ module sfec_pfront_chk
   else $error("a polar front end port is active during reset");
 
   // COMPLETION ORDER
-  // Every accepted descriptor completes exactly once, in the order it arrived.
-  ring_index_t                  queue_index [QueueDepth];
-  logic        [QueueWidth-1:0] queue_head;
-  logic        [QueueWidth-1:0] queue_tail;
-  logic        [  QueueWidth:0] queue_count;
-  logic                         desc_take;
-  logic                         cpl_take;
-
-  assign desc_take = desc_valid && desc_ready;
-  assign cpl_take  = cpl_valid && cpl_ready;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      queue_head  <= '0;
-      queue_tail  <= '0;
-      queue_count <= '0;
-    end else begin
-      if (desc_take) begin
-        queue_index[queue_tail] <= desc_index;
-        queue_tail <= queue_tail + 1'b1;
-      end
-      if (cpl_take) queue_head <= queue_head + 1'b1;
-      queue_count <= queue_count + (QueueWidth + 1)'(desc_take) - (QueueWidth + 1)'(cpl_take);
-    end
-  end
-
-  a_completion_has_descriptor :
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> (queue_count != '0))
-  else $error("completion without an outstanding descriptor");
-
-  a_completion_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_valid |-> (cpl_record.desc_index == queue_index[queue_head]))
-  else $error("completion out of ring order");
-
-  a_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      desc_take |-> (queue_count < (QueueWidth + 1)'(QueueDepth)))
-  else $error("more descriptors in flight than the checker tracks");
-
-  // READ BURSTS
-  logic [BeatCountWidth-1:0] requested_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      requested_q <= '0;
-    end else begin
-      requested_q <= requested_q
-          + ((req_valid && req_ready) ? BeatCountWidth'(req_len) + 1'b1 : '0)
-          - BeatCountWidth'(rsp_valid && rsp_ready);
-    end
-  end
-
-  a_response_requested :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      rsp_valid && rsp_ready |-> (requested_q != '0))
-  else $error("LLR beat without an outstanding request");
+  sfec_chk_ring_order #(
+      .Depth(QueueDepth)
+  ) u_order_chk (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .desc_valid(desc_valid),
+      .desc_ready(desc_ready),
+      .desc_index(desc_index),
+      .cpl_valid (cpl_valid),
+      .cpl_ready (cpl_ready),
+      .cpl_index (cpl_record.desc_index)
+  );
 
   // STORE OWNERSHIP
   a_fetch_into_free_store :
@@ -188,10 +128,6 @@ bind sfec_pfront sfec_pfront_chk u_pfront_chk (
     .cpl_ready    (cpl.ready),
     .cpl_record   (cpl.record),
     .req_valid    (llr_rd.req_valid),
-    .req_ready    (llr_rd.req_ready),
-    .req_addr     (llr_rd.req_addr),
-    .req_len      (llr_rd.req_len),
-    .rsp_valid    (llr_rd.rsp_valid),
     .rsp_ready    (llr_rd.rsp_ready),
     .in_valid     (pol.in_valid),
     .in_ready     (pol.in_ready),
@@ -209,4 +145,15 @@ bind sfec_pfront sfec_pfront_chk u_pfront_chk (
     .recover_start(recover_start),
     .recover_idle (recover_idle),
     .segment_valid(segment_valid)
+);
+
+bind sfec_pfront sfec_dma_client_rd_chk u_llr_rd_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .req_valid(llr_rd.req_valid),
+    .req_ready(llr_rd.req_ready),
+    .req_addr (llr_rd.req_addr),
+    .req_len  (llr_rd.req_len),
+    .rsp_valid(llr_rd.rsp_valid),
+    .rsp_ready(llr_rd.rsp_ready)
 );

@@ -13,8 +13,6 @@ module sfec_tbcrc_enc_chk
     input logic                            cpl_ready,
     input cpl_record_t                     cpl_record,
     input logic                            req_valid,
-    input logic                            req_ready,
-    input beat_addr_t                      req_addr,
     input logic        [BurstLenWidth-1:0] req_len,
     input logic                            rsp_valid,
     input logic                            cmd_valid,
@@ -34,7 +32,6 @@ module sfec_tbcrc_enc_chk
 
   localparam int unsigned BufferBeats = 32;
   localparam int unsigned QueueDepth = 16;
-  localparam int unsigned QueueWidth = $clog2(QueueDepth);
 
   // HANDSHAKES
   sfec_chk_handshake #(
@@ -45,16 +42,6 @@ module sfec_tbcrc_enc_chk
       .valid  (cpl_valid),
       .ready  (cpl_ready),
       .payload(cpl_record)
-  );
-
-  sfec_chk_handshake #(
-      .Width(BeatAddrWidth + BurstLenWidth)
-  ) u_req_chk (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .valid  (req_valid),
-      .ready  (req_ready),
-      .payload({req_addr, req_len})
   );
 
   sfec_chk_handshake #(
@@ -99,40 +86,18 @@ module sfec_tbcrc_enc_chk
   else $error("a payload beat found the buffer full");
 
   // COMPLETION ORDER
-  // Every accepted descriptor completes once, in the order it arrived.
-  ring_index_t                  queue_index [QueueDepth];
-  logic        [QueueWidth-1:0] queue_head;
-  logic        [QueueWidth-1:0] queue_tail;
-  logic        [  QueueWidth:0] queue_count;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      queue_head  <= '0;
-      queue_tail  <= '0;
-      queue_count <= '0;
-    end else begin
-      if (desc_valid && desc_ready) begin
-        queue_index[queue_tail] <= desc_index;
-        queue_tail <= queue_tail + 1'b1;
-      end
-      if (cpl_valid && cpl_ready) queue_head <= queue_head + 1'b1;
-      queue_count <= queue_count + (QueueWidth + 1)'(desc_valid && desc_ready) -
-          (QueueWidth + 1)'(cpl_valid && cpl_ready);
-    end
-  end
-
-  a_cpl_has_job :
-  assert property (@(posedge clk) disable iff (!rst_n) cpl_valid |-> queue_count != '0)
-  else $error("a completion without an outstanding descriptor");
-
-  a_cpl_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cpl_valid && queue_count != '0 |-> cpl_record.desc_index == queue_index[queue_head])
-  else $error("completion out of ring order");
-
-  a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= (QueueWidth + 1)'(QueueDepth))
-  else $error("more encode jobs in flight than the checker tracks");
+  sfec_chk_ring_order #(
+      .Depth(QueueDepth)
+  ) u_order_chk (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .desc_valid(desc_valid),
+      .desc_ready(desc_ready),
+      .desc_index(desc_index),
+      .cpl_valid (cpl_valid),
+      .cpl_ready (cpl_ready),
+      .cpl_index (cpl_record.desc_index)
+  );
 
   a_done_wanted :
   assert property (@(posedge clk) disable iff (!rst_n) done_ready |-> done_valid)
@@ -150,8 +115,6 @@ bind sfec_tbcrc_enc sfec_tbcrc_enc_chk u_tbcrc_enc_chk (
     .cpl_ready (cpl.ready),
     .cpl_record(cpl.record),
     .req_valid (payload_rd.req_valid),
-    .req_ready (payload_rd.req_ready),
-    .req_addr  (payload_rd.req_addr),
     .req_len   (payload_rd.req_len),
     .rsp_valid (payload_rd.rsp_valid),
     .cmd_valid (enc.cmd_valid),
@@ -166,4 +129,15 @@ bind sfec_tbcrc_enc sfec_tbcrc_enc_chk u_tbcrc_enc_chk (
     .done_ready(enc.done_ready),
     .reserved  (u_read.reserved_q),
     .beat_room (u_read.buffer_ready)
+);
+
+bind sfec_tbcrc_enc sfec_dma_client_rd_chk u_payload_rd_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .req_valid(payload_rd.req_valid),
+    .req_ready(payload_rd.req_ready),
+    .req_addr (payload_rd.req_addr),
+    .req_len  (payload_rd.req_len),
+    .rsp_valid(payload_rd.rsp_valid),
+    .rsp_ready(payload_rd.rsp_ready)
 );
