@@ -14,7 +14,6 @@ module sfec_ldcore
   localparam int unsigned QAddrWidth = $clog2(NumSlots * MaxDegree);
   localparam int unsigned RowAddrWidth = $clog2(MaxRows);
 
-  typedef cn_record_t [GroupLanes-1:0] cn_group_t;
   typedef q_entry_t [Lanes-1:0] q_vector_t;
 
   typedef struct packed {
@@ -137,15 +136,13 @@ module sfec_ldcore
   end
 
   // CHECK-NODE STORE
-  logic                                                 cn_we;
-  logic       [RowAddrWidth-1:0]                        cn_waddr;
-  cn_record_t [       Lanes-1:0]                        cn_wdata;
-  cn_record_t [       Lanes-1:0]                        cn_rdata;
-  logic       [      Groups-1:0][$bits(cn_group_t)-1:0] cn_group_rdata;
-  logic                                                 cn_re;
+  logic                          cn_we;
+  logic       [RowAddrWidth-1:0] cn_waddr;
+  cn_record_t [       Lanes-1:0] cn_wdata;
+  cn_record_t [       Lanes-1:0] cn_rdata;
+  logic                          cn_re;
 
-  // Read once per layer; the RAM output holds for the rest of the layer. The enable goes to
-  // every tile of all groups, so it leaves a flop and no gate has to drive that load.
+  // Read once per layer; the RAM output holds for the rest of the layer.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cn_re <= 1'b0;
@@ -154,30 +151,18 @@ module sfec_ldcore
     end
   end
 
-  for (genvar group = 0; group < Groups; group++) begin : g_cn_store
-    localparam int unsigned First = unsigned'(group) * GroupLanes;
-
-    cn_group_t group_wdata;
-    cn_group_t group_rdata;
-
-    assign group_wdata = cn_wdata[First+:GroupLanes];
-    assign cn_rdata[First+:GroupLanes] = group_rdata;
-
-    sfec_ram_1r1w #(
-        .Width($bits(cn_group_t)),
-        .Depth(MaxRows)
-    ) u_ram (
-        .clk  (clk),
-        .we   (cn_we),
-        .waddr(cn_waddr),
-        .wdata($bits(cn_group_t)'(group_wdata)),
-        .re   (cn_re),
-        .raddr(read_tag_2.row),
-        .rdata(cn_group_rdata[group])
-    );
-
-    assign group_rdata = cn_group_t'(cn_group_rdata[group]);
-  end
+  sfec_ldcore_store #(
+      .Lanes(Lanes)
+  ) u_cn_store (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .write_enable(cn_we),
+      .write_row   (cn_waddr),
+      .write_data  (cn_wdata),
+      .read_enable (cn_re),
+      .read_row    (read_tag_2.row),
+      .read_data   (cn_rdata)
+  );
 
   // CHECK-NODE UNITS
   logic                       q_we;
