@@ -380,6 +380,12 @@ The write path is counted from the cycle w of the write decision:
   packing.
 - Check-node units (``sfec_ldcore_cnu``). A row record holds two 5-bit magnitudes,
   a 5-bit index and 19 signs per lane (34 bits).
+- Check-node store (``sfec_ldcore_store``). Each 32-lane group has its own RAM of 46
+  rows of 1,088 bits. Every input of a group's RAM is registered on the falling clock
+  edge next to its tiles, so a write lands at the same rising edge as without the
+  registers and the cycle counts above hold. The half cycle gives the write data hold
+  margin against the macro clock, which arrives later than the clock of the check-node
+  units. Enables and addresses have their own flops in every group.
 - Update (``sfec_ldcore_update``). Besides the new A, it forms per layer the
   parity of the new APP signs and whether any sign differs from the A that was read,
   per segment over the lanes below Z, and reports the verdict two cycles after the
@@ -872,7 +878,7 @@ table gives width in bits and depth in words at 384 lanes.
    * - LLR and APP banks (``sfec_ldcore_bank``)
      - 48 (2 engines x 2 banks x 12 groups) x 256 x 68
      - fakeregfile_128x64, 4
-   * - check-node store (``sfec_ldcore``)
+   * - check-node store (``sfec_ldcore_store``)
      - 24 (2 engines x 12 groups) x 1,088 x 46
      - fakeregfile_64x64, 17
    * - Q buffer (``sfec_ldcore``)
@@ -893,17 +899,51 @@ Synthesis and timing
 netlist with OpenROAD at the slow corner, 3.0 ns clock, before placement. The clock
 is ideal, wires use the wire-load model and ``rst_n`` is a false path, because the
 reset net is buffered only at placement and its timing is checked after layout. A
-unit alone has its interface ports at the top, with input and output delays of 30%
-of the period. The figures are in the README.
+unit alone has its interface ports at the top. Every port has a maximum and a minimum
+delay:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Maximum delay
+     - Minimum delay
+   * - inputs except ``clk``
+     - 900 ps (30% of the period)
+     - 500 ps
+   * - outputs
+     - 900 ps
+     - 20 ps
+
+The input minimum stands for a driving flop on the same clock tree, whose output
+changes no earlier than the tree's insertion delay. The figures are in the README.
 
 Two rules keep the 384-lane engine in time and in reach of synthesis:
 
 - A net that reaches every RAM tile of an engine leaves a flop. The check-node store
-  read enable drives 204 tiles (12 groups of 17), so it is registered one stage
-  early instead of being decoded from the read tag in its own cycle. Decoded by a
-  gate, it missed the clock by 530 ps in ``make synth SFEC_TOP=sfec_ldcore``.
+  read enable is registered one stage early instead of being decoded from the read
+  tag in its own cycle, and every 32-lane group registers it again for its own 17
+  tiles. Decoded by a gate and driving all 204 tiles, it missed the clock by 530 ps
+  in ``make synth SFEC_TOP=sfec_ldcore``.
 - A per-lane choice among several lanes or slots picks from fixed lanes or from one
   shared vector. A variable index into the whole lane vector inside a per-lane loop
   makes synthesis build a full-width multiplexer for every lane, which stalled the
   synthesis of the 384-lane engine. The update path selects its slot record once for
   all lanes, and the CRC read-out moves a segment to lane 0 with fixed-lane choices.
+
+Layout
+------
+
+``make pnr SFEC_TOP=<unit>`` runs the stock OpenROAD flow for ASAP7 on one unit, with
+the same ``syn/config.mk`` and ``syn/constraint.sdc`` for every unit. ``sfec_top``,
+``sfec_ldctl`` and ``sfec_ldcore`` take ``SFEC_LANES`` and are built in
+``build/synth/<unit>_<lanes>``, the other units in ``build/synth/<unit>``. Hold repair
+is the flow's own, at zero margin.
+
+After the flow, ``syn/corners.tcl`` times the routed design with its extracted
+parasitics at the WC and BC corners and counts the nets that join two or more pins
+without a wire. ``make pnr-report`` prints a table of every layout under
+``build/synth`` from these reports and the router's metrics: routed or not, router
+DRC count, worst and total negative setup and hold slack at each corner, cell count
+and area. It fails on a missing report, a line it cannot parse or a layout that is
+not clean.
