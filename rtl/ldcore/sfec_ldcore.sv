@@ -200,15 +200,33 @@ module sfec_ldcore
   // Q BUFFER
   q_entry_t [Lanes-1:0] q_rdata;
   logic [$bits(q_vector_t)-1:0] q_buffer_rdata;
+  logic q_buffer_we;
+  logic [QAddrWidth-1:0] q_buffer_waddr;
+  logic [$bits(q_vector_t)-1:0] q_buffer_wdata;
+
+  // The write inputs are registered on the falling edge for hold at the macros, as in the
+  // check-node store.
+  always_ff @(negedge clk) begin
+    if (!rst_n) begin
+      q_buffer_we <= 1'b0;
+    end else begin
+      q_buffer_we <= q_we;
+    end
+  end
+
+  always_ff @(negedge clk) begin
+    q_buffer_waddr <= q_waddr;
+    q_buffer_wdata <= $bits(q_vector_t)'(q_wdata);
+  end
 
   sfec_ram_1r1w #(
       .Width($bits(q_vector_t)),
       .Depth(NumSlots * MaxDegree)
   ) u_q_buffer (
       .clk  (clk),
-      .we   (q_we),
-      .waddr(q_waddr),
-      .wdata($bits(q_vector_t)'(q_wdata)),
+      .we   (q_buffer_we),
+      .waddr(q_buffer_waddr),
+      .wdata(q_buffer_wdata),
       .re   (eng.wr_valid),
       .raddr(QAddrWidth'(eng.wr_slot) * QAddrWidth'(MaxDegree) + QAddrWidth'(eng.wr_index)),
       .rdata(q_buffer_rdata)
