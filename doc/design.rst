@@ -385,7 +385,8 @@ The write path is counted from the cycle w of the write decision:
   edge next to its tiles, so a write lands at the same rising edge as without the
   registers and the cycle counts above hold. The half cycle gives the write data hold
   margin against the macro clock, which arrives later than the clock of the check-node
-  units. Enables and addresses have their own flops in every group.
+  units. Enables and addresses have their own flops in every group. The Q buffer
+  registers its write inputs on the falling edge in the same way.
 - Update (``sfec_ldcore_update``). Besides the new A, it forms per layer the
   parity of the new APP signs and whether any sign differs from the A that was read,
   per segment over the lanes below Z, and reports the verdict two cycles after the

@@ -801,8 +801,8 @@ Test targets
      - polar decodes in random order among ring 0 decodes, hostile memory
 
 Targets outside ``make test``: ``lint``, ``elab``, ``mutants``, ``mutants-<unit>``,
-``mutant-<id>``, ``formal``, ``coverage``, ``bler``, ``model-lib``, ``synth`` and
-``pnr``. ``make throughput`` is a short name
+``mutant-<id>``, ``formal``, ``coverage``, ``bler``, ``model-lib``, ``synth``, ``pnr``
+and ``pnr-report``. ``make throughput`` is a short name
 for ``test-top-throughput``.
 
 What is not verified
@@ -820,8 +820,8 @@ What is not verified
   minutes under load. M43 to M46 and M51 to M54 have not been run. None of these rows
   with a top-level test is in CI.
 - BLER curves run on the model outside CI.
-- There is no gate-level simulation target. ``make synth`` and ``make pnr`` run
-  outside CI.
+- There is no gate-level simulation target. ``make synth``, ``make pnr`` and
+  ``make pnr-report`` run outside CI.
 - ``test-ldcore`` reports the engine's cycles per block without a bound. The
   throughput target is enforced at the top level only.
 - ``test-harq`` compares with its own SystemVerilog reference, not with the model.
