@@ -61,16 +61,20 @@ ci:
 
 # SYNTHESIS AND LAYOUT (outside CI)
 # SFEC_TOP may name a unit, which is then synthesized alone with its interface ports
-# at the top. SFEC_LANES sets the engine width of sfec_top, sfec_ldctl and sfec_ldcore.
+# at the top. SFEC_LANES sets the engine width of sfec_top, sfec_ldctl and sfec_ldcore,
+# and only their build folders carry it.
 SFEC_TOP   ?= sfec_top
 SFEC_LANES ?= 384
-SYN_DIR     = $(abspath $(BUILD))/synth/$(SFEC_TOP)_$(SFEC_LANES)
+LANE_UNITS  = sfec_top sfec_ldctl sfec_ldcore
+SYN_NAME    = $(SFEC_TOP)$(if $(filter $(SFEC_TOP),$(LANE_UNITS)),_$(SFEC_LANES))
+SYN_DIR     = $(abspath $(BUILD))/synth/$(SYN_NAME)
 FLOW        = $(MAKE) -C $(SYN_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
-              SFEC_ROOT=$(CURDIR) SFEC_TOP=$(SFEC_TOP) SFEC_LANES=$(SFEC_LANES) \
-              SFEC_FILES=$(SYN_DIR)/files.f SFEC_PARAMS="Lanes $(SFEC_LANES)" \
+              SFEC_ROOT=$(CURDIR) SFEC_TOP=$(SFEC_TOP) SFEC_NAME=$(SYN_NAME) \
+              SFEC_FILES=$(SYN_DIR)/files.f \
+              SFEC_PARAMS="$(if $(filter $(SFEC_TOP),$(LANE_UNITS)),Lanes $(SFEC_LANES))" \
               NUM_CORES=$(shell nproc) WORK_HOME=$(SYN_DIR)
 
-.PHONY: synth pnr
+.PHONY: synth pnr pnr-report
 $(SYN_DIR)/files.f: FORCE
 	mkdir -p $(SYN_DIR)
 	$(PYTHON) dv/scripts/flist.py --no-checkers rtl/sfec.f | sed 's|^|$(CURDIR)/|' > $@
@@ -81,3 +85,7 @@ synth: $(SYN_DIR)/files.f
 
 pnr: $(SYN_DIR)/files.f
 	$(FLOW)
+	$(FLOW) run RUN_SCRIPT=$(CURDIR)/syn/corners.tcl RUN_LOG_NAME_STEM=6_corners
+
+pnr-report:
+	$(PYTHON) syn/pnr_report.py $(BUILD)/synth

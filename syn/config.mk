@@ -1,6 +1,6 @@
 export PLATFORM            = asap7
 export DESIGN_NAME         = $(SFEC_TOP)
-export DESIGN_NICKNAME     = $(SFEC_TOP)_$(SFEC_LANES)
+export DESIGN_NICKNAME     = $(SFEC_NAME)
 export VERILOG_FILES       = $(shell cat $(SFEC_FILES))
 export VERILOG_TOP_PARAMS  = $(SFEC_PARAMS)
 export SDC_FILE            = $(SFEC_ROOT)/syn/constraint.sdc

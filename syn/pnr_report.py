@@ -1,0 +1,101 @@
+import argparse
+import json
+import pathlib
+import re
+import sys
+
+CORNER_LINE = re.compile(r"(\w+) (setup|hold) worst_ps (-?[\d.]+) total_ps (-?[\d.]+)")
+UNROUTED_LINE = re.compile(r"unrouted_nets (\d+)")
+FOLDER_NAME = re.compile(r"(sfec_\w+?)(?:_(\d+))?")
+
+
+class ReportError(Exception):
+    pass
+
+
+def stage_file(folder, kind, name):
+    matches = sorted(folder.glob(f"{kind}/asap7/*/base/{name}"))
+    if len(matches) != 1:
+        logs = sorted(path.name for path in folder.glob("logs/asap7/*/base/*.log"))
+        raise ReportError(f"{folder.name}: {kind}/{name} missing, last log {logs[-1]}")
+    return matches[0]
+
+
+def metric(path, key):
+    values = json.loads(path.read_text())
+    if key not in values:
+        raise ReportError(f"{path}: no {key}")
+    return values[key]
+
+
+def corners(path):
+    unrouted = None
+    slacks = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if match := UNROUTED_LINE.fullmatch(line):
+            unrouted = int(match[1])
+        elif match := CORNER_LINE.fullmatch(line):
+            slacks[(match[1], match[2])] = (float(match[3]), float(match[4]))
+        else:
+            raise ReportError(f"{path}:{number}: cannot parse '{line}'")
+    expected = {(corner, check) for corner in ("WC", "BC") for check in ("setup", "hold")}
+    if unrouted is None or set(slacks) != expected:
+        raise ReportError(f"{path}: incomplete")
+    return unrouted, slacks
+
+
+def unit_row(folder):
+    name = FOLDER_NAME.fullmatch(folder.name)
+    if name is None:
+        raise ReportError(f"{folder}: not a unit folder")
+    unrouted, slacks = corners(stage_file(folder, "reports", "6_corners.rpt"))
+    # Cells are counted after routing, before the filler cells go in.
+    route = stage_file(folder, "logs", "5_2_route.json")
+    drc = int(metric(route, "detailedroute__route__drc_errors"))
+    cells = int(metric(route, "detailedroute__design__instance__count__stdcell"))
+    macros = int(metric(route, "detailedroute__design__instance__count__macros"))
+    area = float(metric(route, "detailedroute__design__instance__area"))
+    row = [name[1], f"{name[2]} lanes" if name[2] else "whole", f"{cells:,}", f"{macros}",
+           f"{area:,.0f}", "yes" if unrouted == 0 else f"no ({unrouted} nets)", f"{drc}"]
+    for corner in ("WC", "BC"):
+        for check in ("setup", "hold"):
+            worst, total = slacks[(corner, check)]
+            row.append(f"{worst:.0f} / {total:.0f}")
+    clean = unrouted == 0 and drc == 0 and all(worst >= 0 for worst, _ in slacks.values())
+    return row, clean
+
+
+parser = argparse.ArgumentParser(description="Layout results of every unit laid out")
+parser.add_argument("synth_dir", type=pathlib.Path)
+args = parser.parse_args()
+
+# A folder holds a layout once the flow has passed floorplanning.
+folders = sorted(path.parent.parent.parent.parent.parent
+                 for path in args.synth_dir.glob("*/logs/asap7/*/base/2_1_floorplan.log"))
+if not folders:
+    sys.exit(f"no layouts under {args.synth_dir}")
+
+header = ["unit", "size", "cells", "macros", "area (um2)", "routed", "DRC"] + [
+    f"{corner} {check} worst / TNS (ps)" for corner in ("WC", "BC") for check in ("setup", "hold")]
+rows = []
+errors = []
+unclean = []
+for folder in folders:
+    try:
+        row, clean = unit_row(folder)
+    except (ReportError, ValueError) as error:
+        errors.append(str(error))
+        continue
+    rows.append(row)
+    if not clean:
+        unclean.append(folder.name)
+
+print("| " + " | ".join(header) + " |")
+print("|" + "---|" * len(header))
+for row in rows:
+    print("| " + " | ".join(row) + " |")
+for error in errors:
+    print(f"error: {error}", file=sys.stderr)
+for name in unclean:
+    print(f"not clean: {name}", file=sys.stderr)
+sys.exit(1 if errors or unclean else 0)
