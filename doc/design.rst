@@ -942,8 +942,9 @@ the same ``syn/config.mk`` and ``syn/constraint.sdc`` for every unit. ``sfec_top
 is the flow's own, at zero margin.
 
 After the flow, ``syn/corners.tcl`` times the routed design with its extracted
-parasitics at the WC and BC corners and counts the nets that join two or more pins
-without a wire. ``make pnr-report`` prints a table of every layout under
+parasitics at the WC and BC corners, counts the nets that join two or more pins
+without a wire, and counts the cells and macros and their area without the filler
+cells. ``make pnr-report`` prints a table of every layout under
 ``build/synth`` from these reports and the router's metrics: routed or not, router
 DRC count, worst and total negative setup and hold slack at each corner, cell count
 and area. It fails on a missing report, a line it cannot parse or a layout that is

@@ -19,6 +19,27 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts $report "unrouted_nets $unrouted"
 
+# CELLS
+# Filler cells are left out of the count and the area, macros are counted apart.
+set cells 0
+set macros 0
+set area 0.0
+set dbu [[ord::get_db_block] getDbUnitsPerMicron]
+foreach inst [[ord::get_db_block] getInsts] {
+  set master [$inst getMaster]
+  if { [$master isFiller] } {
+    continue
+  }
+  if { [$master isBlock] } {
+    incr macros
+  } else {
+    incr cells
+  }
+  set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+}
+puts $report "cells $cells macros $macros"
+puts $report [format "area_um2 %.1f" $area]
+
 # CORNER SLACKS
 # The scene functions return seconds, and the report gives picoseconds like the SDC.
 foreach corner $::env(CORNERS) {

@@ -6,6 +6,8 @@ import sys
 
 CORNER_LINE = re.compile(r"(\w+) (setup|hold) worst_ps (-?[\d.]+) total_ps (-?[\d.]+)")
 UNROUTED_LINE = re.compile(r"unrouted_nets (\d+)")
+CELLS_LINE = re.compile(r"cells (\d+) macros (\d+)")
+AREA_LINE = re.compile(r"area_um2 ([\d.]+)")
 FOLDER_NAME = re.compile(r"(sfec_\w+?)(?:_(\d+))?")
 
 
@@ -29,34 +31,36 @@ def metric(path, key):
 
 
 def corners(path):
-    unrouted = None
+    values = {}
     slacks = {}
     for number, line in enumerate(path.read_text().splitlines(), 1):
         if match := UNROUTED_LINE.fullmatch(line):
-            unrouted = int(match[1])
+            values["unrouted"] = int(match[1])
+        elif match := CELLS_LINE.fullmatch(line):
+            values["cells"] = int(match[1])
+            values["macros"] = int(match[2])
+        elif match := AREA_LINE.fullmatch(line):
+            values["area"] = float(match[1])
         elif match := CORNER_LINE.fullmatch(line):
             slacks[(match[1], match[2])] = (float(match[3]), float(match[4]))
         else:
             raise ReportError(f"{path}:{number}: cannot parse '{line}'")
     expected = {(corner, check) for corner in ("WC", "BC") for check in ("setup", "hold")}
-    if unrouted is None or set(slacks) != expected:
+    if len(values) != 4 or set(slacks) != expected:
         raise ReportError(f"{path}: incomplete")
-    return unrouted, slacks
+    return values, slacks
 
 
 def unit_row(folder):
     name = FOLDER_NAME.fullmatch(folder.name)
     if name is None:
         raise ReportError(f"{folder}: not a unit folder")
-    unrouted, slacks = corners(stage_file(folder, "reports", "6_corners.rpt"))
-    # Cells are counted after routing, before the filler cells go in.
-    route = stage_file(folder, "logs", "5_2_route.json")
-    drc = int(metric(route, "detailedroute__route__drc_errors"))
-    cells = int(metric(route, "detailedroute__design__instance__count__stdcell"))
-    macros = int(metric(route, "detailedroute__design__instance__count__macros"))
-    area = float(metric(route, "detailedroute__design__instance__area"))
-    row = [name[1], f"{name[2]} lanes" if name[2] else "whole", f"{cells:,}", f"{macros}",
-           f"{area:,.0f}", "yes" if unrouted == 0 else f"no ({unrouted} nets)", f"{drc}"]
+    values, slacks = corners(stage_file(folder, "reports", "6_corners.rpt"))
+    drc = int(metric(stage_file(folder, "logs", "5_2_route.json"), "detailedroute__route__drc_errors"))
+    unrouted = values["unrouted"]
+    row = [name[1], f"{name[2]} lanes" if name[2] else "whole", f"{values['cells']:,}",
+           f"{values['macros']}", f"{values['area']:,.0f}",
+           "yes" if unrouted == 0 else f"no ({unrouted} nets)", f"{drc}"]
     for corner in ("WC", "BC"):
         for check in ("setup", "hold"):
             worst, total = slacks[(corner, check)]
