@@ -1025,7 +1025,8 @@ Test targets
 
 Targets outside ``make test``: ``lint``, ``elab``, ``mutants``, ``mutants-<unit>``,
 ``mutant-<id>``, ``formal``, ``coverage``, ``bler``, ``bler-precise``,
-``bler-polar``, ``model-lib``, ``synth``, ``pnr``, ``gate-test`` and ``gate-reset``.
+``bler-polar``, ``model-lib``, ``synth``, ``pnr``, ``pnr-report``, ``gate-test`` and
+``gate-reset``.
 ``make throughput`` is a short name for ``test-top-throughput``.
 
 Gate-level tests
@@ -1068,7 +1069,7 @@ What is not verified
   ``sfec_ldenc_load`` with the dividers as black boxes was undecided after 15 minutes,
   and a miter of M33 found no result in 20 minutes.
 - BLER curves run on the model outside CI.
-- The gate-level targets, ``make synth`` and ``make pnr`` run outside CI.
+- The gate-level targets, ``make synth``, ``make pnr`` and ``make pnr-report`` run outside CI.
 - ``test-ldcore`` reports the engine's cycles per block without a bound. The
   throughput target is enforced at the top level only.
 - ``test-harq`` compares with its own SystemVerilog reference, not with the model.

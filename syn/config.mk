@@ -1,6 +1,6 @@
 export PLATFORM            = asap7
 export DESIGN_NAME         = $(SFEC_TOP)
-export DESIGN_NICKNAME     = $(SFEC_TOP)_$(SFEC_LANES)
+export DESIGN_NICKNAME     = $(SFEC_NAME)
 export VERILOG_FILES       = $(shell cat $(SFEC_FILES))
 export VERILOG_TOP_PARAMS  = $(SFEC_PARAMS)
 export SDC_FILE            = $(SFEC_ROOT)/syn/constraint.sdc
@@ -26,4 +26,7 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION    = 40
 export PLACE_DENSITY       = 0.55
 export MACRO_PLACE_HALO    = 2 2
+# The interface ports of a unit outnumber the pin positions at the default spacing of
+# two tracks (sfec_host has 5,490 ports on a 410 um die edge), so pins may take every track.
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
 export GDS_ALLOW_EMPTY     = fake.*

@@ -14,7 +14,6 @@ module sfec_ldcore
   localparam int unsigned QAddrWidth = $clog2(NumSlots * MaxDegree);
   localparam int unsigned RowAddrWidth = $clog2(MaxRows);
 
-  typedef cn_record_t [GroupLanes-1:0] cn_group_t;
   typedef q_entry_t [Lanes-1:0] q_vector_t;
 
   typedef struct packed {
@@ -137,15 +136,13 @@ module sfec_ldcore
   end
 
   // CHECK-NODE STORE
-  logic                                                 cn_we;
-  logic       [RowAddrWidth-1:0]                        cn_waddr;
-  cn_record_t [       Lanes-1:0]                        cn_wdata;
-  cn_record_t [       Lanes-1:0]                        cn_rdata;
-  logic       [      Groups-1:0][$bits(cn_group_t)-1:0] cn_group_rdata;
-  logic                                                 cn_re;
+  logic                          cn_we;
+  logic       [RowAddrWidth-1:0] cn_waddr;
+  cn_record_t [       Lanes-1:0] cn_wdata;
+  cn_record_t [       Lanes-1:0] cn_rdata;
+  logic                          cn_re;
 
-  // Read once per layer; the RAM output holds for the rest of the layer. The enable goes to
-  // every tile of all groups, so it leaves a flop and no gate has to drive that load.
+  // Read once per layer; the RAM output holds for the rest of the layer.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cn_re <= 1'b0;
@@ -154,30 +151,18 @@ module sfec_ldcore
     end
   end
 
-  for (genvar group = 0; group < Groups; group++) begin : g_cn_store
-    localparam int unsigned First = unsigned'(group) * GroupLanes;
-
-    cn_group_t group_wdata;
-    cn_group_t group_rdata;
-
-    assign group_wdata = cn_wdata[First+:GroupLanes];
-    assign cn_rdata[First+:GroupLanes] = group_rdata;
-
-    sfec_ram_1r1w #(
-        .Width($bits(cn_group_t)),
-        .Depth(MaxRows)
-    ) u_ram (
-        .clk  (clk),
-        .we   (cn_we),
-        .waddr(cn_waddr),
-        .wdata($bits(cn_group_t)'(group_wdata)),
-        .re   (cn_re),
-        .raddr(read_tag_2.row),
-        .rdata(cn_group_rdata[group])
-    );
-
-    assign group_rdata = cn_group_t'(cn_group_rdata[group]);
-  end
+  sfec_ldcore_store #(
+      .Lanes(Lanes)
+  ) u_cn_store (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .write_enable(cn_we),
+      .write_row   (cn_waddr),
+      .write_data  (cn_wdata),
+      .read_enable (cn_re),
+      .read_row    (read_tag_2.row),
+      .read_data   (cn_rdata)
+  );
 
   // CHECK-NODE UNITS
   logic                       q_we;
@@ -215,15 +200,33 @@ module sfec_ldcore
   // Q BUFFER
   q_entry_t [Lanes-1:0] q_rdata;
   logic [$bits(q_vector_t)-1:0] q_buffer_rdata;
+  logic q_buffer_we;
+  logic [QAddrWidth-1:0] q_buffer_waddr;
+  logic [$bits(q_vector_t)-1:0] q_buffer_wdata;
+
+  // The write inputs are registered on the falling edge for hold at the macros, as in the
+  // check-node store.
+  always_ff @(negedge clk) begin
+    if (!rst_n) begin
+      q_buffer_we <= 1'b0;
+    end else begin
+      q_buffer_we <= q_we;
+    end
+  end
+
+  always_ff @(negedge clk) begin
+    q_buffer_waddr <= q_waddr;
+    q_buffer_wdata <= $bits(q_vector_t)'(q_wdata);
+  end
 
   sfec_ram_1r1w #(
       .Width($bits(q_vector_t)),
       .Depth(NumSlots * MaxDegree)
   ) u_q_buffer (
       .clk  (clk),
-      .we   (q_we),
-      .waddr(q_waddr),
-      .wdata($bits(q_vector_t)'(q_wdata)),
+      .we   (q_buffer_we),
+      .waddr(q_buffer_waddr),
+      .wdata(q_buffer_wdata),
       .re   (eng.wr_valid),
       .raddr(QAddrWidth'(eng.wr_slot) * QAddrWidth'(MaxDegree) + QAddrWidth'(eng.wr_index)),
       .rdata(q_buffer_rdata)
