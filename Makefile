@@ -11,6 +11,11 @@ ELAB_FILES  = $(shell $(PYTHON) dv/scripts/flist.py --no-checkers rtl/sfec_sim.f
 TESTS  :=
 BUILDS :=
 
+# Only the evaluation code is optimized. Verilator's construction and coverage set-up
+# code compiles without optimization, because at -O2 one of its files took longer than
+# the rest of the top-level build.
+VERILATOR_OPT := -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2"
+
 .PHONY: all lint test elab prebuild
 all: lint test elab
 

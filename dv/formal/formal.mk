@@ -51,7 +51,7 @@ $(addprefix formal-sim-,$(FORMAL_SIMS)): formal-sim-%:
 	@mkdir -p $(FORMAL_DIR)/sim-$*
 	$(VERILATOR) --cc --exe --build -j 2 --assert -Wall -Wno-fatal --x-assign unique \
 	  --x-initial unique --prefix Vformal --top-module $(FORMAL_TOP_$*) \
-	  -Mdir $(FORMAL_DIR)/sim-$* -o Vformal -CFLAGS -O2 $(FORMAL_SIM_$*) \
+	  -Mdir $(FORMAL_DIR)/sim-$* -o Vformal $(VERILATOR_OPT) $(FORMAL_SIM_$*) \
 	  $(abspath dv/formal/formal_sim.cpp) > $(FORMAL_DIR)/sim-$*/build.log 2>&1 \
 	  || { tail -30 $(FORMAL_DIR)/sim-$*/build.log; exit 1; }
 	$(FORMAL_DIR)/sim-$*/Vformal +verilator+rand+reset+2 +verilator+seed+1 +seed=1

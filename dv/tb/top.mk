@@ -46,7 +46,7 @@ else
 $(TOPTB_BIN): $(SIM_FILES) $(TOPTB_DEPS) $(SFEC_MODEL_LIB)
 	$(VERILATOR) $(SIM_COVERAGE) $(TOPTB_FLAGS) --cc --exe --build -j 4 --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
 	  --top-module $(TOP) -Mdir $(TOPTB_DIR)/obj -o Vsfec_top \
-	  -CFLAGS "-O2 -std=c++17 -I$(abspath dv/tb) -I$(SFEC_MODEL_INC) -I$(abspath include)" \
+	  $(VERILATOR_OPT) -CFLAGS "-std=c++17 -I$(abspath dv/tb) -I$(SFEC_MODEL_INC) -I$(abspath include)" \
 	  rtl/lint.vlt $(SIM_FILES) $(COVERAGE_SOURCES) $(abspath $(TOPTB_SRCS)) $(SFEC_MODEL_LIB) > $(TOPTB_DIR)/build.log 2>&1 \
 	  || (tail -40 $(TOPTB_DIR)/build.log; false)
 endif

@@ -2,7 +2,7 @@ TESTS += test-common
 
 COMMON_BUILD := $(BUILD)/common
 COMMON_VERILATOR_FLAGS := --binary --timing -j 4 --assert -Wall -Wno-fatal \
-	--x-assign unique --x-initial unique -CFLAGS -O2
+	--x-assign unique --x-initial unique $(VERILATOR_OPT)
 
 test-common:
 	mkdir -p $(COMMON_BUILD)

@@ -5,7 +5,7 @@ DMA_SEEDS := 1 2 3 4 5
 DMA_RUN := $(DMA_BUILD)/obj/Vsfec_dma_tb +verilator+rand+reset+2
 DMA_VERILATOR_FLAGS := --cc --exe --build -j 4 --assert -Wall -Wno-fatal \
 	--output-split 4000 --output-split-cfuncs 400 \
-	--x-assign unique --x-initial unique -CFLAGS -O2 -CFLAGS -std=c++17
+	--x-assign unique --x-initial unique $(VERILATOR_OPT) -CFLAGS -std=c++17
 
 # The overlap probe lets HARQ reads ignore open HARQ writes, and passes only when the
 # bound checker stops it.

@@ -7,7 +7,7 @@ HOST_SEEDS := 1 2 3
 $(HOST_BUILD)/obj/Vsfec_host_tb: $(HOST_SOURCES) dv/unit/host/host_tb.cpp include/sfec_regs.h
 	mkdir -p $(HOST_BUILD)
 	verilator $(SIM_COVERAGE) --cc --exe --build -j 4 --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
-		-CFLAGS "-O2 -I$(CURDIR)/include" --Mdir $(HOST_BUILD)/obj --top-module sfec_host_tb \
+		$(VERILATOR_OPT) -CFLAGS "-I$(CURDIR)/include" --Mdir $(HOST_BUILD)/obj --top-module sfec_host_tb \
 		$(HOST_SOURCES) dv/unit/host/host_tb.cpp > $(HOST_BUILD)/build.log 2>&1 \
 		|| (cat $(HOST_BUILD)/build.log; exit 1)
 

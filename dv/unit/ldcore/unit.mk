@@ -10,7 +10,7 @@ LDCORE_RTL = rtl/pkg/sfec_pkg.sv $(LDCORE_TABLES) \
   $(LDCORE_DIR)/sfec_ldcore_tb.sv
 LDCORE_VLT = $(LDCORE_DIR)/ldcore.vlt
 LDCORE_VFLAGS = --cc --exe --build -j 4 --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
-  --top-module sfec_ldcore_tb --output-split 20000 --output-split-cfuncs 2000 --unroll-count 8 -CFLAGS "-O2 -std=c++17 -I$(SFEC_MODEL_INC)" -LDFLAGS "$(SFEC_MODEL_LIB)"
+  --top-module sfec_ldcore_tb --output-split 20000 --output-split-cfuncs 2000 --unroll-count 8 $(VERILATOR_OPT) -CFLAGS "-std=c++17 -I$(SFEC_MODEL_INC)" -LDFLAGS "$(SFEC_MODEL_LIB)"
 LDCORE_RUN = +verilator+rand+reset+2 +verilator+seed+7
 
 TESTS += test-ldcore

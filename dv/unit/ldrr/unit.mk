@@ -5,7 +5,7 @@ LDRR_BIN := $(LDRR_BUILD)/obj/Vtb_ldrr
 LDRR_SEEDS := 1 2 3 4
 LDRR_MODEL_LIB := $(SFEC_MODEL_LIB)
 LDRR_VERILATOR_FLAGS := --cc --exe --build -j 4 --assert -Wall -Wno-fatal \
-	--x-assign unique --x-initial unique -CFLAGS -O2 -CFLAGS -std=c++17 \
+	--x-assign unique --x-initial unique $(VERILATOR_OPT) -CFLAGS -std=c++17 \
 	-CFLAGS -I$(abspath dv/model) -LDFLAGS $(LDRR_MODEL_LIB)
 LDRR_SOURCES := rtl/pkg/sfec_pkg.sv -f rtl/common/common.f -f rtl/common/common_sim.f \
 	rtl/intf/sfec_cb_if.sv rtl/intf/sfec_dma_rd_if.sv rtl/intf/sfec_llr_if.sv \

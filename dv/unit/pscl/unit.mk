@@ -4,7 +4,7 @@ PSCL_BUILD := $(BUILD)/pscl
 PSCL_BIN := $(PSCL_BUILD)/obj/Vtb_pscl
 PSCL_CASES := $(PSCL_BUILD)/cases.txt
 PSCL_VERILATOR_FLAGS := --cc --exe --build -j 4 --assert -Wall -Wno-fatal \
-	--x-assign unique --x-initial unique -CFLAGS -O2 -CFLAGS -std=c++17 \
+	--x-assign unique --x-initial unique $(VERILATOR_OPT) -CFLAGS -std=c++17 \
 	-CFLAGS -I$(SFEC_MODEL_INC) -LDFLAGS $(SFEC_MODEL_LIB)
 PSCL_SOURCES := rtl/pkg/sfec_pkg.sv -f rtl/common/common.f -f rtl/common/common_sim.f \
 	rtl/intf/sfec_polar_if.sv -f rtl/pscl/pscl.f dv/unit/pscl/tb_pscl.sv dv/unit/pscl/tb_pscl.cpp

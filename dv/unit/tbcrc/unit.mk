@@ -2,7 +2,7 @@ TESTS += test-tbcrc
 
 TBCRC_BUILD := $(BUILD)/tbcrc
 TBCRC_VERILATOR_FLAGS := --cc --exe --build -j 4 --assert -Wall -Wno-fatal \
-	--x-assign unique --x-initial unique -CFLAGS -O2 -CFLAGS -std=c++17
+	--x-assign unique --x-initial unique $(VERILATOR_OPT) -CFLAGS -std=c++17
 TBCRC_SOURCES := rtl/pkg/sfec_pkg.sv rtl/pkg/sfec_tables_pkg.sv -f rtl/common/common.f \
 	-f rtl/common/common_sim.f rtl/intf/sfec_desc_if.sv rtl/intf/sfec_cpl_if.sv \
 	rtl/intf/sfec_cb_if.sv rtl/intf/sfec_hd_if.sv rtl/intf/sfec_dma_wr_if.sv \

@@ -35,9 +35,10 @@ list decoder and ring 3 encodes DCI and PBCH polar codewords.
   lifting size, Ncb with limited-buffer rate matching, E, k0, HARQ span, rows).
 - Rate recovery at 32 LLRs a cycle with folding of repetitions into an accumulation
   buffer sized by Ncb, so E is unbounded.
-- HARQ combining at 6 bits per LLR, write-back of a TB-wide span, read-ahead and
-  batched write-back of multi-block jobs, a read-after-write interlock per process and
-  poisoning of regions whose write-back failed.
+- HARQ combining at 6 bits per LLR, write-back of a TB-wide span, stored values read
+  ahead from an early copy of each block command across jobs, batched write-back of
+  multi-block jobs, a read-after-write interlock per process, and a poison table that
+  changes in ring order and is trimmed by clean write-backs.
 - Two layered normalized min-sum engines with three layers in flight, a hazard
   scoreboard, early termination on a zero syndrome with a passing CRC, and lane
   packing of two or four blocks at small lifting sizes.
