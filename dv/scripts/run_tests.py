@@ -48,8 +48,8 @@ def run(target, log_dir, timeout, make_args):
 
 parser = argparse.ArgumentParser(description="Run make test targets and count the results")
 parser.add_argument("targets", nargs="+")
-parser.add_argument("--last", nargs="*", default=[],
-                    help="targets run once every other target has finished, such as a coverage merge")
+parser.add_argument("--last", action="append", default=[],
+                    help="a target run once every other target has finished, such as a coverage merge")
 parser.add_argument("--known", default="dv/known_failures.txt")
 parser.add_argument("--timeout", type=int, default=1200)
 parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
