@@ -230,8 +230,9 @@ beat.
 A copy of every block command goes to the HARQ unit when the fetch takes it, and the
 fetch takes a command only when the HARQ unit has room for the copy. Up to eight
 blocks lie between the fetch and the read-out, so the HARQ unit sees each command
-several blocks before its llr beats. A read error seen up to the end of a block is ORed into that block's
-``abort``.
+several blocks before its llr beats.
+
+A read error seen up to the end of a block is ORed into that block's ``abort``.
 
 sfec_harq
 ---------
