@@ -70,52 +70,50 @@ list decoder and ring 3 encodes DCI and PBCH polar codewords.
 | `dv/mutants/` | the planted-fault table and its scripts |
 | `dv/formal/` | SymbiYosys jobs and their wrappers |
 | `dv/coverage/` | coverage summary, exclusions and the test plan's cover points |
+| `dv/gate/` | the gate-level targets on a synthesized netlist |
 | `doc/` | interface and design specifications, design review |
 | `include/sfec_regs.h` | register header for software |
-| `syn/` | OpenROAD flow configuration and constraints for ASAP7 |
+| `syn/` | OpenROAD flow configuration, constraints, corner timing and the layout report for ASAP7 |
 
 ## Build and test
 
-The tools are Verilator 5.052, slang, Yosys with `read_slang`, g++ and Python 3.11 with
-py3gpp 0.6.0 and NumPy. `.ci/run` installs the Python packages and runs the test
-command:
+The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy, g++,
+ccache and Python 3.11 with py3gpp 0.6.0 and NumPy. `.ci/run` installs the Python
+packages and ccache and runs the test command:
 
 ```
 make ci
 ```
 
-It builds the simulation models, then runs under one test runner `make lint`
-(Verilator `-Wall` and slang on the whole design), `make elab` (Yosys reads the
-design and checks for latches, loops and undriven or multiply driven nets), every
-unit and top-level test, and each planted fault of the units whose tests pass, one
-target per fault. The runner starts one target per core that the process may use, so
-`taskset` limits it, and it prints each target's wall and processor time. It ends with
-a line of passed and failed counts. Tests that fail today are listed with their
-reasons in `dv/known_failures.txt`. Single tests run as `make test-<name>`, for
-example `make test-top-dec-multi`; `make test` runs them all. `BUILD=<folder>` moves
-every build out of `build/`.
+It builds every simulation model once with line and branch coverage (`COVERAGE=1`)
+and then runs under one test runner `make lint` (Verilator `-Wall` and slang on the
+whole design), `make elab` (Yosys reads the design and checks for latches, loops and
+undriven or multiply driven nets), the formal jobs, every unit and top-level test,
+every planted fault, one target per fault, and last `make coverage-check`, which
+merges the coverage of all tests. The runner starts one target per core that the
+process may use, so `taskset` limits it, longest targets first, and prints each
+target's wall and processor time. It ends with a line of passed and failed counts.
+Tests and planted faults that fail today are listed with their reasons in
+`dv/known_failures.txt`. Single tests run as `make test-<name>`, for example
+`make test-top-dec-multi`; `make test` runs them all. `BUILD=<folder>` moves every
+build out of `build/`.
 
-These targets run outside CI:
+`.ci/run` on a clean clone of this tree, under `taskset -c 0,1` with an empty home
+folder, took 59 minutes 50 seconds and 118 processor-minutes, with 160 targets passed,
+none failed and six known failures. Other jobs shared the 8-core machine during the
+run (a synthesis, a layout and a second CI run on the other cores, load average 9 to
+25), so the time is an upper bound for an idle two-core machine. The requirements aim
+at half an hour.
+
+Other targets, run by hand:
 
 | Target | What it runs |
 | --- | --- |
-| `make formal` | SymbiYosys proofs of the FIFOs and of the DMA read ordering, and Verilator runs of the same properties as concurrent assertions |
-| `make coverage` | every unit and top-level test again with line and branch coverage, and the test plan's cover points |
-| `make mutants`, `make mutants-<unit>` | the planted faults with clean reference runs first |
-| `make bler`, `make synth`, `make pnr` | BLER curves, synthesis and layout |
-
-CI time was measured with `.ci/run` on a copy of the tree under `taskset -c` to two
-cores, with an empty home folder, on a shared 8-core machine that other jobs kept at
-a load average of 25 to 57, so the wall times are upper bounds. On the tree before
-the LDPC encode and polar pipelines the run took 67 minutes and failed (four targets
-ran past the runner's limit) before the changes listed in `doc/verification.rst`
-(Running the tests, Planted faults), and 94 minutes with all 84 targets passing after
-them, about 34 minutes on an idle two-core machine by processor time. The last
-`.ci/run` before landing, with every pipeline and its tests, ran on all 8 cores of the
-loaded machine in about 32 minutes for everything but two planted faults that have
-since left CI. Its targets used about 87 processor-minutes. With the list-decoder
-planted faults and the shared builds we estimate about an hour on an idle two-core
-machine. The two-core time of this tree was not measured.
+| `make coverage`, `make formal` | every test with `COVERAGE=1` and then `make coverage-check`, or every formal job, as CI runs them |
+| `make mutants`, `make mutants-<unit>`, `make mutant-<id>` | the planted faults with clean reference runs first |
+| `make bler`, `make bler-precise`, `make bler-polar` | BLER curves on the model |
+| `make synth`, `make pnr`, `make pnr-report` | synthesis, layout and the layout table |
+| `make gate-test`, `make gate-reset` | the top-level test `gate` on a synthesized netlist, and reset from X in Icarus |
 
 The design is described in `doc/design.rst`, its ports, registers and numeric rules
 in `doc/interface.rst`, the verification in `doc/verification.rst` and the design
@@ -124,31 +122,42 @@ review in `doc/design_review.rst`.
 ## Measured results
 
 Figures are from the runs named beside them on this repository. Targets are the
-customer's.
+customer's. Engine busy counts the cycles in which an engine decodes or reads out a
+block, without the cycles in which a decoded block waits for room in the output
+buffer (interface specification, Global registers).
 
 | Measure | Target | Measured | Run |
 | --- | --- | --- | --- |
-| Decoded throughput, 200 BG1 blocks, Z = 384, five rows, Qm = 4, 8 iterations, ET off, first transmissions with write-back, 200-cycle read latency | 4.0 Gb/s | 6.66 Gb/s at 333 MHz (200 blocks in 84,275 cycles) | `make test-top-throughput` |
+| Decoded throughput, 200 BG1 blocks, Z = 384, five rows, Qm = 4, 8 iterations, ET off, first transmissions with write-back, 200-cycle read latency | 4.0 Gb/s | 6.66 Gb/s at 333 MHz (200 blocks in 84,266 cycles) | `make test-top-throughput` |
 | Engine busy in the same run | 85% each | 97.8% and 97.8% | `make test-top-throughput` |
 | Engine cycles per block and per iteration in the same run | | 824 and 103 | `make test-top-throughput` |
-| Decoded throughput, the same 200 blocks as RV2 retransmissions combining with stored RV0 values and writing back (Ncb limited to 9,600, so RV2 stays within the five rows) | 4.0 Gb/s, applied as for first transmissions | 6.64 Gb/s at 333 MHz (200 blocks in 84,522 cycles) | `make test-top-throughput-retx` |
-| Engine busy in the same run | 85% each | 97.5% and 97.5% | `make test-top-throughput-retx` |
-| Engine alone, same block | | 824 busy cycles, 97.8 per iteration | `make test-ldcore` |
+| The same 200 blocks as RV2 retransmissions combining with stored RV0 values and writing back (Ncb limited to 9,600) | 4.0 Gb/s, 85% busy, applied as for first transmissions | 6.65 Gb/s, 97.7% and 97.7% | `make test-top-throughput-retx` |
+| 200 single-block retransmissions at Z = 384 combining with write-back, each on its own process, same conditions | 4.0 Gb/s, 85% busy | 6.66 Gb/s (84,293 cycles), 97.8% and 97.8% | `make test-top-throughput-retx1` |
+| 25 combine-only TBs of eight blocks at Z = 384, same conditions | 4.0 Gb/s, 85% busy | 6.65 Gb/s (84,343 cycles), 97.7% and 97.7% | `make test-top-throughput-combine` |
+| 200 single-block retransmissions at Z = 96, packed four to a bank, same conditions | 85% busy | 74.3% and 74.2%, 4.40 Gb/s, 159 cycles a block (missed) | `make test-top-throughput-z96` |
+| HARQ unit, multi-block jobs at 200-cycle latencies | | 1,062 cycles a block for four 297-beat blocks, 371 for 113-beat blocks | `make test-harq` |
 | Rate recovery, BG1 Z = 384, E = 9,600 | | 325 cycles per block | `make test-ldrr` |
 | BLER 1e-2 gap of the bit-exact model to py3gpp's floating-point decoder, 8 iterations, BG1 R = 1/3, 1/2, 0.9 | 0.25 dB | −0.17, −0.07, +0.03 dB | `make bler` |
-| The same for BG2 R = 1/3, 1/2, 0.9 | 0.25 dB | −0.07, −0.01, +0.24 dB | `make bler` |
-| Line and branch coverage, unit and top-level tests, on the tree before the LDPC encode and polar pipelines | 90% | 96.2% (1,863 of 1,936 points), lowest unit `sfec_ldcore` 88.4% | `make coverage` |
-| Cover points of the test plan reached | all | 7 of 9 | `make coverage` |
+| The same for BG2 R = 1/3, 1/2 | 0.25 dB | −0.07, −0.01 dB | `make bler` |
+| The same for BG2 R = 0.9, points next to 1e-2 good to ±0.02 dB (one standard deviation) | 0.25 dB | +0.247 ± 0.018 dB (model 5.544 ± 0.011 dB, py3gpp 5.297 ± 0.014 dB) | `make bler-precise` |
 | SCL decoder, N = 1,024, L = 8, A = 300, E = 1,000, first input beat to last output beat | 4,096 cycles | 2,387 cycles | `make test-pscl` |
-| BLER 1e-2 gap of the bit-exact model to a floating-point SCL decoder with L = 8, UCI A = 12, 19, 300 (E = 64, 240, 1,000) | 0.25 dB | +0.02, +0.02, +0.01 dB | `make bler-polar BLER_ARGS=--quick` |
+| BLER 1e-2 gap of the bit-exact model to a floating-point SCL decoder with L = 8, UCI A = 12, 19, 300 (E = 64, 240, 1,000), 20,000 frames or 100 errors a point | 0.25 dB | +0.03, +0.01, +0.02 dB | `make bler-polar` |
 | LDPC encode, BG1 Z = 384, rate near 1/3, doorbell to completion | | 1,222 cycles for one block, 627 per block in a four-block TB | `make test-top-enc-cycles` |
 | The same at rate near 0.9 | | 618 cycles for one block, 292 per block in a four-block TB | `make test-top-enc-cycles` |
 | Polar encode, DCI AL 1 and AL 16, doorbell to completion | | 93 and 96 cycles for one job, 72 and 73 per job back to back | `make test-top-enc-cycles` |
+| Line coverage of the design over every unit and top-level test | 90% | 95.6% (2,903 of 3,038 points), lowest unit common 81.9% | `make coverage-check` in `make ci` |
+| Branch coverage of the design over the same tests | 90% | 98.4% (2,080 of 2,114), lowest unit common 94.6% | `make coverage-check` in `make ci` |
+| Cover points of the test plan reached | all | 33 of 33, `c_dma_slots_exhausted` only in `test-dma` | `make coverage-check` in `make ci` |
+| Formal, host completion writes in ring order, once each, after OKAY, halt on a failed write, written within two ready cycles | proof | proved for traces of any length (k-induction) | `make formal-host_cpl` |
+| Formal, descriptor fetch order and data | proof | bounded, 16 cycles from reset | `make formal-host_fetch` |
+| Formal, DMA read data in request order per client, a ready client served within 5 cycles | proof | bounded, 14 cycles from reset | `make formal-dma_read` |
+| Formal, `sfec_fifo`, `sfec_skid`, `sfec_ram_fifo` | proof | proved (PDR) | `make formal-fifo` |
 
-The LDPC BLER points use 1,400 frames per point on the py3gpp side, good to about
-±0.05 dB, so the BG2 R = 0.9 figure sits at the edge of the target. The UCI points
-stop at 3,000 frames or 50 errors (`--quick`); the longer run of `make bler` was not
-finished. `make bler` and `make bler-polar` are not part of CI.
+The LDPC BLER points of `make bler` use 1,400 frames per point on the py3gpp side,
+good to about ±0.05 dB. `make bler-precise` reruns BG2 R = 0.9 until each point next to
+1e-2 is good to ±0.02 dB, with py3gpp's decoder on the rows the code reaches (checked
+against the full graph on 12 frames per curve). `make bler` and `make bler-polar` are
+not part of CI.
 
 Expected values come from these references, all at test time:
 
@@ -170,22 +179,20 @@ Expected values come from these references, all at test time:
 
 The table `dv/mutants/mutants.tsv` holds one-line faults drawn with `shuf` over
 the units, half in control logic. They are deliberate test bugs, applied one at a
-time to a copy of the tree, never to the product. `make mutants` runs them all,
-`make mutant-<id>` runs one, and CI runs the rows of the units in `MUTANT_UNITS`.
+time to a copy of the tree, never to the product. CI runs every row against the test
+named in it, `make mutant-<id>` runs one and `make mutants` runs them all after clean
+reference runs. The rows with a top-level test share a compiler cache that
+`make mutants-cache` fills with one clean top-level build, so that each copy
+recompiles only the few files its fault changes.
 
 | Rows | Unit | Test | Result |
 | --- | --- | --- | --- |
 | M01 to M30 | common, host, dma, tbcrc, ldrr, ldctl, ldcore | each unit's own | 26 caught, M05 and M06 proved equivalent by eqy, M18 and M30 waived as equivalent with the reasons in `dv/mutants/waivers.tsv` |
-| M31 to M34 | `sfec_harq` | `test-harq` | M31 and M34 caught, M32 and M33 survive (known issues) |
-| M35 to M38 | `sfec_ldenc` | `test-top-enc-mix` | all four survive, run outside CI (known issue) |
-| M39 to M42 | encode side of `sfec_tbcrc` | `test-top-enc-mix` | M40 caught, M42 survives (known issue), M39 and M41 ran past 11 minutes without a verdict, run outside CI |
-| M43 to M46, M51 to M54 | `sfec_pfront`, `sfec_penc` | the mix test of their ring | not run |
+| M31 to M34 | `sfec_harq` | `test-harq` | M31 and M34 caught, M32 proved equivalent by eqy, M33 survives (known issue) |
+| M35 to M42 | `sfec_ldenc`, encode side of `sfec_tbcrc` | `test-top-enc-bounds` | M35, M37 and M39 to M42 caught, M36 and M38 survive (known issue) |
+| M43 to M46 | `sfec_pfront` | `test-top-pdec-mix` | M43, M45 and M46 caught, M44 survives (known issue) |
 | M47 to M50 | `sfec_pscl` | `test-pscl` | all four caught |
-
-CI runs the rows of common, host, dma, tbcrc, ldrr, ldctl, ldcore and pscl whose
-test is a unit test. Rows whose test is a top-level test need a full-top build each
-and run only under `make mutants`. The HARQ rows stay out of CI while two of them
-survive.
+| M51 to M54 | `sfec_penc` | `test-top-penc-mix` | all four caught |
 
 ### Synthesis
 
@@ -199,83 +206,112 @@ synthesized alone with its interface ports at the top.
 | `sfec_harq` | 88,652 | 31,803 | +931 ps | `make synth SFEC_TOP=sfec_harq` |
 | `sfec_host` | 22,212 | 4,038 | +809 ps | `make synth SFEC_TOP=sfec_host` |
 | `sfec_tbcrc` | 80,570 | 13,092 | +1,129 ps | `make synth SFEC_TOP=sfec_tbcrc` |
+| encode side of `sfec_tbcrc` (`sfec_tbcrc_enc`) | 27,448 | 4,740 | +975 ps | `make synth SFEC_TOP=sfec_tbcrc_enc` |
 | `sfec_dma` | 57,075 | 16,825 | +633 ps after sizing | `make synth SFEC_TOP=sfec_dma` |
 | `sfec_ldctl`, 384 lanes | 92,456 | 14,485 | +802 ps | `make synth SFEC_TOP=sfec_ldctl` |
 | `sfec_ldcore`, 384 lanes | 624,683 | 164,081 | +358 ps | `make synth SFEC_TOP=sfec_ldcore` |
+| `sfec_ldenc` | 120,919 | 22,771 | +927 ps | `make synth SFEC_TOP=sfec_ldenc` |
+| `sfec_pfront` | 133,247 | 28,122 | +1,297 ps | `make synth SFEC_TOP=sfec_pfront` |
+| `sfec_penc` | 83,732 | 9,691 | +179 ps | `make synth SFEC_TOP=sfec_penc` |
 | `sfec_pscl` | 634,321 | 84,056 | +512 ps | `make synth SFEC_TOP=sfec_pscl` |
 
-The engine is the largest unit. Its run took about an hour and 3.1 GB on a shared,
-loaded machine. The `sfec_pscl` figure is from its RTL before three small control
-fixes made after the run. `sfec_pfront`, `sfec_penc`, `sfec_ldenc`, the encode side of
-`sfec_tbcrc` and the full-size `sfec_top` have not been through `make synth`.
+The engine is the largest unit; its run took about an hour and 3.1 GB. The figures of
+`sfec_harq`, `sfec_ldrr`, `sfec_ldctl`, `sfec_ldcore` and `sfec_pscl` are from their RTL
+before the latest changes (see Known issues), the others from this tree.
+
+### Layout
+
+`make pnr SFEC_TOP=<unit>` takes one unit through the stock OpenROAD flow from the
+one `syn/config.mk` and `syn/constraint.sdc`, with separate minimum and maximum delays
+on every port, and then times the routed design with extracted parasitics at the WC
+and BC corners (`syn/corners.tcl`). Units under 40,000 cells after synthesis are laid
+out whole (`sfec_host`, `sfec_tbcrc_enc`), `sfec_ldcore` and `sfec_ldctl` at a reduced
+lane count (`SFEC_LANES`), and the others need reduced configurations. `make
+pnr-report` prints the layout table from the flow's reports and fails on a missing
+report, an unparsed line or a layout that is not clean. No layout has reached the end
+yet, so there is no table (see Known issues).
 
 ## Known issues
 
 Each line is a missing feature, a missed or unmeasured target, or a weakness found
 by a test, a probe or by reading the design.
 
-- Every unit now runs at the top level, but `make formal` and `make coverage` are not
-  in CI yet. `make formal` took about 7 minutes on two loaded cores (about 5
-  processor-minutes). `make coverage` rebuilds every model and reruns every test,
-  which about doubles the test part of CI. Coverage has not been measured on the tree
-  with the LDPC encode and polar pipelines, and the `sfec_pscl` testbench does not
-  write coverage data yet.
-- The DMA read-ordering proof is bounded at 12 cycles from reset, enough for each
-  client to receive two bursts. The host's completion order and exactly-once rule
-  and the HARQ interlock have no formal proof and are checked in simulation only.
-- `make coverage` fails: two cover points of the test plan are never reached at the
-  top level, a full completion window (`c_cpl_window_full`) and all 32 DMA read slots
-  held (`c_dma_slots_exhausted`). The line and branch figure (96.2%) was measured on
-  the tree before the LDPC encode, polar decode and polar encode pipelines.
-- CI is above the requirements' aims (ten minutes for lint, test and elab, half an
-  hour with coverage, formal and planted faults) at an estimated hour on two cores,
-  mainly because of the planted faults, each a model build, and the elaboration.
-- `make pnr SFEC_TOP=sfec_ldcore SFEC_LANES=32` stops in clock-tree synthesis, after
-  three attempts. The first stopped on hold at the input ports (−461 ps), which the
-  input minimum delay of 500 ps in `syn/constraint.sdc` now covers, because the
-  driving flops sit on the same clock tree. The second and third (the latter with
-  `CTS_BUF_DISTANCE = 40`) stopped on hold at the write-data pins of the check-node
-  store macros, whose clock arrives late over long wires: 2,002 endpoints, worst
-  −220 ps, and hold repair reaches the flow's buffer limit after 9,410 buffers. Setup
-  was met after placement (+1,141 ps). No block has been routed, and the gate-level
-  test from X has not been run. Timing figures are after synthesis and before
-  placement, with no wire parasitics.
-- The full-size `sfec_top` has not been synthesized, nor a reduced size of it. The
-  engine alone took about an hour, and the top holds two engines and `sfec_pscl`
-  (634,321 cells), which we estimate at about 1.7 million cells and two to three
-  hours, longer than this session had. `sfec_pfront`, `sfec_penc`, `sfec_ldenc` and
-  the encode side of `sfec_tbcrc` have not been synthesized. Their likely long paths
-  are the one-cycle 512-bit rotations in `sfec_penc` and the `sfec_pfront` payload
-  packer, and the 448- and 512-bit variable shifts and the output packer of
-  `sfec_ldenc`.
-- `sfec_pscl` is 634,321 cells, far past the 40,000 cells at which a block is laid out
-  at reduced size, and no reduced configuration of it exists yet. Its path memory
-  uses 90 fakeregfile_32x46 tiles at half depth.
-- Before placement, a flop that drives every check-node store tile of a 384-lane
-  engine (204 tiles) has a 3.6 ns slew, because the repair before placement does not
-  buffer it. Placement has to. The write enable of that store sets the engine's worst
-  path (+358 ps) through this slew.
-- Planted faults M32 and M33 in `sfec_harq` survive `test-harq` and have neither a
-  test nor a proof, and both argued waivers are used. M32 changes a batch-full
-  comparison that only a block write-back of 512 beats or more reaches, while the
-  largest is 297 beats. M33 changes the reset value of the merge's pack register,
-  which the first beat of every block clears.
-- Planted fault M42 (encode side of `sfec_tbcrc`) survives `test-top-enc-mix`, which
-  encodes only multi-block TBs while the fault changes the byte count of a one-block
-  TB. M39 and M41 ran for more than 11 minutes without a verdict under load. Planted
-  faults M35 to M38 in `sfec_ldenc` all survive `test-top-enc-mix`, in a run of
-  `make mutant-<id>` outside CI, so the encode tests do not yet catch faults in the
-  encoder's control of block ends, write responses, serializer walk and column
-  count. They have neither a new test nor a proof, and they are not in CI. The rows of
-  `sfec_pfront` and `sfec_penc` (M43 to M46, M51 to M54) have not been run and are not
-  in CI either, because each needs a full-top build.
+- `make test-top-throughput-z96` misses its target: single-block retransmissions at
+  Z = 96 packed four to a bank keep each engine 74.3% and 74.2% busy (target 85%) at
+  4.40 Gb/s, 159 cycles a block. The stored values are read ahead and a trial with 32
+  job tags gave the same rate, so neither the read latency nor the TB table sets the
+  limit, which is not located.
+- The full-size `sfec_top` (384 lanes) has not finished `make synth`. Started from
+  the tree before this landing's changes, it had mapped every module with ABC after 3 hours 45
+  minutes, holding 11.5 GB, when this README was written, and no cell count, area or
+  slack exists yet. No reduced size of the top has been synthesized either, because
+  `sfec_pscl` alone is 634,321 cells at any lane count.
+- No block has been laid out to the end. `make pnr SFEC_TOP=sfec_host` (22,212 cells,
+  whole) reached detailed routing after clock-tree synthesis with worst hold +0.19 ps
+  and setup +635 ps after global routing (worst of both corners), but it was stopped
+  for memory beside the full-size synthesis and has not finished. `make pnr
+  SFEC_TOP=sfec_ldcore SFEC_LANES=32` has not been run since the check-node store
+  change below; its last figure is the clock-tree hold miss at the store's write pins
+  (2,002 endpoints, worst −220 ps). `sfec_pscl` has no reduced configuration for
+  layout, because its sizes are package constants. `make pnr-report` has been tried
+  only on a mock report.
+- The check-node store and the Q buffer of `sfec_ldcore` register their macro inputs
+  on the falling clock edge beside the macros, with enable and address flops per
+  32-lane group, to give the write pins half a cycle of hold margin against the late
+  macro clock. The paths into those registers therefore have half a cycle, and their
+  timing at 384 lanes has not been measured: the `sfec_ldcore` figure in the synthesis
+  table is from the store before this change. The LLR bank write inputs are not
+  registered that way.
+- The synthesis figures of `sfec_harq`, `sfec_ldrr`, `sfec_ldctl`, `sfec_ldcore` and
+  `sfec_pscl` are from their RTL before the latest changes (the HARQ poison table,
+  early block command and read-ahead, the busy counters, the shared modulo-Z block,
+  the store registers, three small list-decoder fixes). The timing of the HARQ
+  decision and poison-table paths at 3.0 ns is not measured.
+- `sfec_penc` meets 3.0 ns by only +179 ps before placement, in the lightest-row search
+  of `sfec_polar_build` at 16 lanes.
+- `make gate-test` and `make gate-reset` have not run on an `sfec_top` netlist. The
+  reset check from X passed on the netlist of `sfec_host`. Measured there, a Verilator
+  build gives 1.2 kB of C++ per cell and Icarus needs 11 kB of memory per cell, so the
+  full top needs about 2 GB of C++ and about 19 GB for Icarus. `test-top-gate` runs
+  the same test on the RTL in CI.
+- Planted faults M33 (`sfec_harq`), M36 and M38 (`sfec_ldenc`) and M44
+  (`sfec_pfront`) survive their tests and have neither a test nor a proof; their CI
+  targets are listed in `dv/known_failures.txt`. M33 changes the reset value of the
+  merge's pack register, which the first beat of every block clears, but a miter of
+  the two found no result in 20 minutes, and both argued waivers are used. An eqy run
+  on M38 was undecided after 15 minutes.
+- The HARQ interlock has no formal proof and is checked in simulation only
+  (`sfec_harq_chk`, `sfec_top_chk` and the harness). The descriptor fetch and DMA read
+  proofs are bounded at 16 and 14 cycles from reset, which reach neither a ring's
+  index wrap nor the reuse of a slot-order entry. PDR ran 20 to 30 minutes on each
+  without a result.
+- All 32 DMA read slots are never held at the top level, so the cover point
+  `c_dma_slots_exhausted` is reached only in `test-dma`. `test-top-dr1-all-slots`
+  fails with at most 19 read bursts outstanding, because the LLR and HARQ clients each
+  keep their bursts within their own 128- and 256-beat buffers.
+- The line figure of `common` (81.9%) is low because the constant functions that
+  choose a macro in `sfec_ram_1p` and `sfec_ram_1r1w` run only at elaboration; they are
+  counted as missed, not excluded. The tests listed as known failures write no
+  coverage data.
+- The BG2 R = 0.9 gap of +0.247 ± 0.018 dB (`make bler-precise`) meets the 0.25 dB
+  target on the point estimate, but 0.25 dB lies within one standard deviation.
+- CI takes about an hour on two cores (59 minutes 50 seconds measured), against the
+  requirements' aim of half an hour. The largest shares are the builds of the HARQ
+  unit testbench (about 5 processor-minutes for each of its four planted faults and
+  its own test), the top-level build with coverage and the 16 top-level planted
+  faults (about 1.5 processor-minutes each with the shared compiler cache).
+- The early block command and the read-ahead across jobs changed `sfec_harq` after
+  its review and have not had a review of their own.
+- The harness bounds engine busy only by the cycles from the first LLR read to the
+  last payload write of the timed jobs. The throughput runs never stall writes, so
+  they do not tell the busy definition from the older one that counted output
+  waits. `HARQ_CTRL[0]` is tested only with no jobs in flight.
 - A TB whose blocks do not fit one HARQ batch (more than nine blocks of 113 stored
   beats, or more than three at the largest stride of 297) turns from writes back to
-  reads inside the TB. The turn costs the batch's write-back, a write response and a
-  read latency. `make test-harq` measures 1,148 cycles a block for four 297-beat
-  blocks at 200-cycle latencies, where one batch would take about 870.
-- The stored values of the blocks of a batch are read ahead, so a job that fails
-  during a batch still reads the stored values of that batch's remaining blocks.
+  reads inside the TB, which costs the batch's write-back, a write response and a read
+  latency (`make test-harq`: 1,062 cycles a block for four 297-beat blocks).
+- Stored values are read ahead from the early block command, so a job that fails
+  still reads the stored values of its blocks already decided.
 - The planner needs about 72 cycles for a single-block TB without LBRM and about 200
   for a multi-block TB with LBRM, so a stream of tiny TBs is limited to one TB per
   72 cycles.
@@ -295,22 +331,11 @@ by a test, a probe or by reading the design.
   Z = 48, rate 1/3). Ring 1 uses a full second copy of the planner.
 - The host delivers at most one descriptor every third cycle to each ring, because of
   the single output register behind its shared queue RAM.
-- Jobs that combine without writing back are not read ahead, so each of their blocks
-  still pays a read latency.
-- The HARQ read-ahead and batching changed the HARQ unit after the design review and
-  have not had a review of their own.
-- The UCI BLER figures are from the short run (3,000 frames or 50 errors a point).
-  Codes with PC bits exist only up to N = 256, so PC bits are tested there only. No
-  stimulus holds a surviving path metric at 1,023 after a subtraction, so that
-  saturation is not exercised. The design review's polar case (R2-1) is checked
-  against the model, not against the floating-point decoder.
-- The pipelined reduction of a shift modulo Z is written twice, in `sfec_ldctl_gen`
-  and `sfec_ldenc_code`, and the DMA-client assertions of the new checkers repeat
-  those of `sfec_tbcrc_chk`. They should become one shared function and one checker.
-- The engine busy counters include read-out cycles that wait for room in the output
-  buffer.
-- The BG2 R = 0.9 BLER gap (+0.24 dB) is within the 0.25 dB target by less than the
-  ±0.05 dB uncertainty of the py3gpp points.
+- The DMA-client rules are still written out in `sfec_host_chk`, `sfec_harq_chk` and
+  `sfec_ldrr_chk` instead of the shared client checkers.
+- The UCI BLER figures cover PC bits only up to N = 256, where codes with PC bits
+  exist. The design review's polar case (R2-1) is checked against the model, not
+  against the floating-point decoder.
 - py3gpp 0.6.0 has defects that the test generators work around and state where they
   do: `nrLDPCEncode` fails for BG2 with Z ≤ 64, `nrRateMatchLDPC` takes one layer and
   no limited Ncb, `nrRateRecoverLDPC` fails when E is a multiple of the buffer length,
