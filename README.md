@@ -214,6 +214,7 @@ synthesized alone with its interface ports at the top.
 | `sfec_pfront` | 133,247 | 28,122 | +1,297 ps | `make synth SFEC_TOP=sfec_pfront` |
 | `sfec_penc` | 83,732 | 9,691 | +179 ps | `make synth SFEC_TOP=sfec_penc` |
 | `sfec_pscl` | 634,321 | 84,056 | +512 ps | `make synth SFEC_TOP=sfec_pscl` |
+| `sfec_top`, 384 lanes, tree before this landing | 2,714,166 | 582,214 | −219.5 ps on the mapped netlist, before repair | `make synth` |
 
 The engine is the largest unit; its run took about an hour and 3.1 GB. The figures of
 `sfec_harq`, `sfec_ldrr`, `sfec_ldctl`, `sfec_ldcore` and `sfec_pscl` are from their RTL
@@ -241,10 +242,13 @@ by a test, a probe or by reading the design.
   4.40 Gb/s, 159 cycles a block. The stored values are read ahead and a trial with 32
   job tags gave the same rate, so neither the read latency nor the TB table sets the
   limit, which is not located.
-- The full-size `sfec_top` (384 lanes) has not finished `make synth`. Started from
-  the tree before this landing's changes, it had mapped every module with ABC after 3 hours 45
-  minutes, holding 11.5 GB, when this README was written, and no cell count, area or
-  slack exists yet. No reduced size of the top has been synthesized either, because
+- The full-size `sfec_top` (384 lanes) has no timing figure after electrical repair.
+  `make synth` from the tree before this landing's changes mapped it to 2,714,166
+  cells and 582,214 um2 in 3 hours 38 minutes of Yosys with a peak of 11.8 GB. On the
+  mapped netlist, before the repair that sizes and buffers high-fanout nets, the worst
+  setup slack is −219.5 ps with −19,758 ps of total negative slack. The repair and
+  timing report were still running when this README was written, and the failing
+  paths have not been read. No reduced size of the top has been synthesized, because
   `sfec_pscl` alone is 634,321 cells at any lane count.
 - No block has been laid out to the end. `make pnr SFEC_TOP=sfec_host` (22,212 cells,
   whole) reached detailed routing after clock-tree synthesis with worst hold +0.19 ps
