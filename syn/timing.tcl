@@ -11,6 +11,9 @@ report_design_area
 puts "mapped netlist:"
 report_worst_slack -max -digits 1
 report_tns -max -digits 1
+report_checks -scenes WC -path_delay max -group_path_count 20 -format end -digits 1
+report_checks -scenes WC -path_delay max -group_path_count 2 -endpoint_path_count 1 \
+  -fields {fanout slew cap} -digits 1
 
 # ELECTRICAL REPAIR
 # Yosys leaves some single gates driving dozens of macro pins. Sizing and buffering
