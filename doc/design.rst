@@ -286,7 +286,10 @@ Tags wrap, so the tag number says nothing about age. When an interlock entry is
 made, the valid entries that overlap it are recorded as its blockers, and a release
 clears its bit in every blocker set. An entry is released only with an empty
 blocker set, so the poison decisions of jobs on one process take effect in ring
-order whatever order their B responses come in.
+order whatever order their B responses come in. The overlap is registered one cycle
+before the entry is made, so it is masked with the entries still valid then. A tag
+released in that cycle would otherwise stay a blocker, and the next job to take the
+tag could be made to wait for the job it blocks itself.
 
 A release is applied to the poison table in the next cycle, one release at a time.
 

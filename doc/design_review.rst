@@ -3,9 +3,10 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it and
 were given only the requirements and the plan. They worked concrete cases through it
-and reported the faults they could show. A second review added five more cases, and a
-review of the HARQ read-ahead and batched write-back added three (H-1 to H-3). The
-table keeps each case, its severity, the fix, and the test or run that covers it.
+and reported the faults they could show. A second review added five more cases, a
+review of the HARQ read-ahead and batched write-back three (H-1 to H-3), and a review
+of the early block command and the read-ahead across jobs one more (H-4). The table
+keeps each case, its severity, the fix, and the test or run that covers it.
 Tests named ``test-top-*`` are top-level tests (``make test``).
 
 .. list-table::
@@ -163,3 +164,13 @@ Tests named ``test-top-*`` are top-level tests (``make test``).
      - ``test-top-throughput-retx1`` and ``test-top-throughput-combine`` (97.8% and
        97.7% busy). ``test-top-throughput-z96`` reaches 74% busy against 85% and is a
        known issue.
+   * - H-4
+     - A write-back job J is decided in the cycle after an older entry A over its
+       region is released. J keeps A's tag in its blocker set. Sixteen jobs later N
+       takes that tag and writes back over J's region while J awaits B, so J waits for
+       N, N waits for J and ring 0 hangs.
+     - high
+     - The blocker set is masked with the entries still valid when the entry is made,
+       and a bound assertion requires every blocker to be a valid entry.
+     - ``test-top-harq-tag-wrap`` (40 rounds, A's release swept over the cycles
+       around J's decision)

@@ -180,6 +180,75 @@ void test_table_random(Env& env) {
   env.finish();
 }
 
+// TAG WRAP BEHIND A RELEASE
+// Round r holds the B response of a clean write-back A until a chosen number of cycles after
+// the descriptor read of J, a larger write-back over A's region, so that A releases close to
+// the cycle in which J's first block is decided. J's upper bursts are then held while
+// fourteen fillers make the job tags wrap and N, on A's region with A's tag, is decided.
+// Every job must complete once J's bursts are let go.
+void test_tag_wrap(Env& env) {
+  start(env);
+  env.axi.config = MemoryConfig{50, 50, 10, 10, 1.0, 1.0, 1.0, 1.0, 1.0, false, false};
+  static constexpr uint64_t kFirstOffset = 110;
+  static constexpr uint64_t kRoundCycles = 200000;
+
+  int rounds = 0;
+  for (;; rounds++) {
+    std::string round = std::to_string(rounds);
+    auto found = std::find_if(env.jobs.begin(), env.jobs.end(), [&](auto& job) { return job->name == "a" + round; });
+    if (found == env.jobs.end()) break;
+    Job& a = **found;
+    Job& j = env.job("j" + round);
+    Job& n = env.job("n" + round);
+    std::vector<Job*> rest;
+    for (auto& job : env.jobs)
+      if (job->id > a.id && job->id <= n.id) rest.push_back(job.get());
+
+    uint64_t j_fetch = 0, j_read = 0, n_read = 0;
+    env.axi.on_read_issue = [&](int id, uint64_t address, int beats) {
+      if (id == 0 && j_fetch == 0 && j.posted) {
+        uint64_t slot = env.rings[0]->desc_slot(j.index);
+        if (slot >= address && slot < address + 64ull * beats) j_fetch = env.sim.cycle;
+      }
+      if (id != 1) return;
+      if (j_read == 0 && llr_range(j).overlaps(address, address + 64)) j_read = env.sim.cycle;
+      if (n_read == 0 && llr_range(n).overlaps(address, address + 64)) n_read = env.sim.cycle;
+    };
+    uint64_t offset = kFirstOffset + rounds;
+    BHold hold_a;
+    hold_a.range = harq_range(a);
+    hold_a.id = 1;
+    hold_a.release = [&env, &j_fetch, offset] { return j_fetch != 0 && env.sim.cycle >= j_fetch + offset; };
+    BHold hold_j;
+    hold_j.range = {harq_range(a).hi, harq_range(j).hi};
+    hold_j.id = 1;
+    hold_j.release = [&env, &n_read] { return n_read != 0 && env.sim.cycle >= n_read + 2000; };
+    size_t first_hold = env.axi.b_holds.size();
+    env.axi.b_holds.push_back(hold_a);
+    env.axi.b_holds.push_back(hold_j);
+
+    env.post(a);
+    env.rings[0]->doorbell();
+    uint64_t limit = env.sim.cycle + kRoundCycles;
+    while (env.axi.b_holds[first_hold].held == 0) {
+      if (env.sim.cycle > limit) env.sim.fail("round %d: the write-back of job %s never reached B", rounds, a.name.c_str());
+      env.sim.step();
+    }
+    env.run_jobs(rest, kRoundCycles);
+
+    const BHold& held_j = env.axi.b_holds[first_hold + 1];
+    if (held_j.held == 0 || !held_j.released)
+      env.sim.fail("round %d: no B response of job %s was held and let go", rounds, j.name.c_str());
+    env.sim.note("round %d: A's B let go %lld cycles after J's descriptor read, J's first LLR read %lld cycles after it",
+                 rounds, (long long)(int64_t(env.axi.b_holds[first_hold].release_cycle) - int64_t(j_fetch)),
+                 (long long)(int64_t(j_read) - int64_t(j_fetch)));
+    env.axi.on_read_issue = nullptr;
+  }
+  if (rounds == 0) env.sim.fail("the case has no round");
+  check_sticky(env, false, "at the end");
+  env.finish();
+}
+
 // THROUGHPUT OF RETRANSMISSIONS
 // The first transmissions fill the soft buffers and are not timed. The counters are cleared
 // before the retransmissions are posted.
@@ -263,6 +332,7 @@ const std::vector<Entry> kHarqTests = {
     {"harq-trim-edges", test_trim, 1000000},
     {"harq-split-sticky", test_split_sticky, 1000000},
     {"harq-table-random", test_table_random, 1500000},
+    {"harq-tag-wrap", test_tag_wrap, 8000000},
     {"throughput-retx1", test_retx_throughput, 1500000},
     {"throughput-z96", test_retx_throughput, 1500000},
     {"throughput-combine", test_retx_throughput, 1500000},

@@ -58,7 +58,9 @@ module sfec_harq_chk
     input logic                                            plan_valid,
     input logic                                            plan_ready,
     input logic                                            plan_sop,
-    input logic                                            plan_eop
+    input logic                                            plan_eop,
+    input logic                        [      NumJobs-1:0] entry_valid,
+    input logic                        [      NumJobs-1:0] blockers         [NumJobs]
 );
 
   localparam int unsigned MaxWrites = 64;
@@ -474,6 +476,20 @@ module sfec_harq_chk
   assert property (@(posedge clk) disable iff (!rst_n) poison_apply |=> older_overlap)
   else $error("HARQ poison update not visible as an older overlap");
 
+  // A blocker is always a live entry, so a reused tag never inherits a wait
+  logic [NumJobs-1:0] stale_blockers;
+
+  always_comb begin
+    stale_blockers = '0;
+    for (int unsigned job = 0; job < NumJobs; job++) begin
+      stale_blockers = stale_blockers | (blockers[job] & ~entry_valid);
+    end
+  end
+
+  a_blockers_live :
+  assert property (@(posedge clk) disable iff (!rst_n) stale_blockers == '0)
+  else $error("HARQ interlock entry blocked by a released entry");
+
   a_done_after_writes :
   assert property (@(posedge clk) disable iff (!rst_n)
       evt_valid && (evt_code == EVT_HARQ_DONE) |-> (job_writes_q[evt_job] == '0))
@@ -552,5 +568,7 @@ bind sfec_harq sfec_harq_chk u_harq_chk (
     .plan_valid       (plan_valid),
     .plan_ready       (plan_ready),
     .plan_sop         (plan.beat.sop),
-    .plan_eop         (plan.beat.eop)
+    .plan_eop         (plan.beat.eop),
+    .entry_valid      (u_track.entry_valid_q),
+    .blockers         (u_track.blockers_q)
 );

@@ -132,6 +132,9 @@ module sfec_harq_track
   // An entry leaves only after every older entry that overlapped it when it was made, so
   // poison decisions take effect in ring order whatever order the B responses come in.
   // Tags wrap, so age is kept as a blocker set per entry rather than read from the tag.
+  // The overlap is registered a cycle before the entry is made, so it is masked with the
+  // entries still valid. An entry released in that cycle would otherwise stay a blocker, and
+  // a later job that takes its tag and overlaps this entry would wait on it forever.
   always_comb begin
     for (int unsigned job = 0; job < NumJobs; job++) begin
       job_writes_busy[job] = (runs_q[job] != '0) || (outstanding_q[job] != '0);
@@ -156,7 +159,7 @@ module sfec_harq_track
       if (!rst_n) begin
         blockers_q[job] <= '0;
       end else if (alloc_valid && (start_job == job_tag_t'(job))) begin
-        blockers_q[job] <= query_overlap_q & ~release_onehot;
+        blockers_q[job] <= query_overlap_q & entry_valid_q & ~release_onehot;
       end else begin
         blockers_q[job] <= blockers_q[job] & ~release_onehot;
       end
