@@ -154,6 +154,16 @@ void test_split_sticky(Env& env) {
   env.finish();
 }
 
+// The job named dep is posted right behind the clean TB that sets the sticky flag
+void test_sticky_order(Env& env) {
+  start(env);
+  mark_jobs(env);
+  env.run(env.sim.watchdog);
+  require_hit(env);
+  check_sticky(env, true, "at the end");
+  env.finish();
+}
+
 // Each failing job's error rule is added just before it is posted, so that no earlier write
 // to an overlapping region takes the error.
 void test_table_random(Env& env) {
@@ -333,6 +343,7 @@ const std::vector<Entry> kHarqTests = {
     {"harq-split-sticky", test_split_sticky, 1000000},
     {"harq-table-random", test_table_random, 1500000},
     {"harq-tag-wrap", test_tag_wrap, 8000000},
+    {"harq-sticky-order", test_sticky_order, 1000000},
     {"throughput-retx1", test_retx_throughput, 1500000},
     {"throughput-z96", test_retx_throughput, 1500000},
     {"throughput-combine", test_retx_throughput, 1500000},
