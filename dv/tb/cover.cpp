@@ -5,6 +5,7 @@
 
 namespace {
 
+constexpr int kEncodeId = 3;
 constexpr int kPolarDecodeId = 4;
 constexpr size_t kReadSlots = 32;
 constexpr size_t kCompletionWindow = 16;
@@ -27,6 +28,7 @@ class BusPeaks : public Agent {
     if (reads > read_peak) {
       read_peak = reads;
       peak_by_id = reads_by_id_;
+      peak_cycle = sim_.cycle;
     }
 
     if (top->m_axi_awvalid && top->m_axi_awready && top->m_axi_awid == 0) {
@@ -50,6 +52,7 @@ class BusPeaks : public Agent {
 
   size_t read_peak = 0;
   std::array<size_t, 8> peak_by_id{};  // read bursts of each client at the peak
+  uint64_t peak_cycle = 0;
   size_t completion_peak = 0;
 
  private:
@@ -99,7 +102,9 @@ void test_all_slots(Env& env) {
   env.setup_rings(2);
   env.load_case(env.case_dir);
   for (auto* ids : {&env.monitor.read_ids, &env.monitor.write_ids})
-    if (std::find(ids->begin(), ids->end(), kPolarDecodeId) == ids->end()) ids->push_back(kPolarDecodeId);
+    for (int id : {kEncodeId, kPolarDecodeId})
+      if (std::find(ids->begin(), ids->end(), id) == ids->end()) ids->push_back(id);
+  load_encode_jobs(env);
   load_polar_jobs(env);
   env.axi.config = MemoryConfig{1500, 1600, 2, 20, 1.0, 1.0, 1.0, 1.0, 1.0, true, true};
   BusPeaks peaks(env.sim, completion_rings(env));
@@ -111,7 +116,7 @@ void test_all_slots(Env& env) {
   std::array<size_t, 4> next{};
   for (bool more = true; more;) {
     more = false;
-    for (int ring : {1, 0, 2}) {
+    for (int ring : {0, 1, 2}) {
       if (next[ring] < by_ring[ring].size()) list.push_back(by_ring[ring][next[ring]++]);
       more = more || next[ring] < by_ring[ring].size();
     }
@@ -121,8 +126,10 @@ void test_all_slots(Env& env) {
   env.run_jobs(list, env.sim.watchdog);
 
   const auto& by_id = peaks.peak_by_id;
-  env.sim.note("at most %zu read bursts were outstanding, %zu, %zu, %zu, %zu and %zu of them for IDs 0 to 4",
-               peaks.read_peak, by_id[0], by_id[1], by_id[2], by_id[3], by_id[4]);
+  env.sim.note("at most %zu read bursts were outstanding, %zu, %zu, %zu, %zu and %zu of them for IDs 0 to 4, first "
+               "at cycle %llu",
+               peaks.read_peak, by_id[0], by_id[1], by_id[2], by_id[3], by_id[4],
+               (unsigned long long)peaks.peak_cycle);
   if (peaks.read_peak < kReadSlots)
     env.sim.fail("at most %zu read bursts were outstanding, below the %zu read slots", peaks.read_peak, kReadSlots);
   env.finish();
