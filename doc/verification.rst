@@ -766,10 +766,9 @@ DMA read side and of the list decoder are also bound into the ``test-dma`` and
 
 ``c_cpl_window_full`` is reached by ``test-top-cpl-window``, which also counts the open
 completion writes on the bus itself, so it fails without a coverage build when its
-stimulus falls short. ``c_dma_slots_exhausted`` is reached by ``test-dma`` only.
-``test-top-dr1-all-slots`` aims at it from the top level and counts the outstanding read
-bursts on the bus. It fails today and is listed in ``dv/known_failures.txt``, so
-``coverage-check`` reports its missing data with the reason instead of failing. ``c_pscl_metric_saturated`` is reached by the
+stimulus falls short. ``c_dma_slots_exhausted`` is reached by ``test-dma``.
+``test-top-dr1-all-slots`` aims at it from the top level, counts the outstanding read
+bursts on the bus and fails below 32. ``c_pscl_metric_saturated`` is reached by the
 ``saturated_metric`` codeword of ``test-pscl``, which the testbench requires to hold a
 model metric at 1,023 and checks bit for bit like every other codeword.
 
@@ -922,6 +921,15 @@ Test targets
    * - ``test-top-harq-table-random``
      - 48 poisonings, clean first transmissions and combining jobs at random
        overlapping offsets, with ``STATUS[4]`` checked against the model
+   * - ``test-top-harq-tag-wrap``
+     - 40 rounds in which a clean write-back is released within a few cycles of the
+       decision on a larger write-back over its region, swept one cycle a round. Fourteen
+       fillers make the tags wrap, and a third write-back with the first one's tag
+       overlaps the second while its B responses are held. Every job must complete.
+   * - ``test-top-harq-sticky-order``
+     - eight poisoned entries, then a clean TB whose split sets ``STATUS[4]`` and,
+       right behind it, a retransmission on another process, which must be HARQ_DEP
+       in ring order. It fails today and is listed in ``dv/known_failures.txt``.
    * - ``test-top-throughput-retx1``
      - 200 single-block retransmissions at Z = 384, each on its own process,
        combining with write-back over values stored by an untimed first pass, at the
@@ -995,9 +1003,10 @@ Test targets
        fails unless the ring has 16 completion writes open on the bus. One ring only,
        because rings sharing the 32 write entries of the DMA stay below 16 each.
    * - ``test-top-dr1-all-slots``
-     - combining retransmissions, LDPC encode TBs and polar decodes at once, with
-       invalid polar encode jobs on a ring of four entries and 1,500-cycle read latency.
-       It fails unless 32 read bursts are outstanding at once.
+     - combining retransmissions with few LLRs against a full stored span, long LDPC
+       encode TBs and polar decodes with E = 32,000 at once, with invalid polar encode
+       jobs on a ring of four entries and 1,500-cycle read latency. It fails unless 32
+       read bursts are outstanding at once.
    * - ``test-pscl``
      - ``sfec_pscl`` alone, with the cycle target of the N = 1,024 codeword
    * - ``test-top-pdec-modes``
@@ -1104,6 +1113,3 @@ What is not verified
   is set for them.
 - Codes with PC bits (A ≤ 19) have N of at most 256, so PC bits are tested at N = 32 to
   256 only.
-- No top-level stimulus holds all 32 DMA read slots at once. ``c_dma_slots_exhausted``
-  is reached in ``test-dma`` only, and ``test-top-dr1-all-slots`` is a known failure
-  (at most 19 read bursts outstanding, nine each for the LLR and HARQ reads).
