@@ -786,6 +786,14 @@ another region is poisoned, that region is not recorded, the sticky flag
 ``HARQ_CTRL[0]`` is written. ``HARQ_CTRL[0]`` empties the table and clears the flag.
 A decision that takes effect in the same cycle as the clear is applied after it.
 
+The sticky flag is set when the decision that sets it takes effect. The combining
+check of a job whose region overlaps neither that job's region nor the entry it
+could not split is not ordered against that moment, so such a job posted before the
+setting job has completed may combine or fail with HARQ_DEP. Both results are
+correct, because the table it is checked against still holds every entry the
+setting job would have kept. A combining job posted after the setting job has
+completed always fails with HARQ_DEP.
+
 Rows and decoding
 ~~~~~~~~~~~~~~~~~
 
