@@ -386,6 +386,46 @@ void test_encode_bounds(Env& env) {
   env.finish();
 }
 
+// The B responses of ring 1's completion records are held until the encoder has written
+// nothing for a while, so the ring's completion window fills and finished jobs wait for their
+// records. Coded-bit responses that arrive meanwhile belong to the later jobs, and every job
+// must still complete with its own status and coded bits.
+void test_encode_cpl_hold(Env& env) {
+  constexpr uint64_t kQuiet = 3000;
+  constexpr int kWindow = 16;
+  start(env, 6);
+  Range ring = env.rings[1]->cpl_ring();
+  int open = 0, peak = 0;
+  uint64_t last_coded = 0, coded_while_full = 0;
+  auto issue = env.axi.on_write_issue;
+  env.axi.on_write_issue = [&, issue](int id, uint64_t address, int beats) {
+    if (id == 0 && ring.overlaps(address, address + 64)) peak = std::max(peak, ++open);
+    issue(id, address, beats);
+  };
+  auto done = env.axi.on_write_done;
+  env.axi.on_write_done = [&, done](const WriteBurst& burst) {
+    if (burst.id == 0 && ring.overlaps(burst.address, burst.address + 64)) open--;
+    if (burst.id == kEncodeId) {
+      last_coded = env.sim.cycle;
+      if (open >= kWindow) coded_while_full++;
+    }
+    done(burst);
+  };
+  BHold hold;
+  hold.range = ring;
+  hold.id = 0;
+  hold.release = [&env, &last_coded] { return last_coded && env.sim.cycle - last_coded > kQuiet; };
+  env.axi.b_holds.push_back(hold);
+  env.stall_limit = 40000;
+  env.run(env.sim.watchdog);
+
+  env.sim.note("at most %d completion writes of ring 1 awaited B, %llu coded-bit responses arrived with the window full",
+               peak, (unsigned long long)coded_while_full);
+  if (peak < kWindow) env.sim.fail("at most %d completion writes were open, below the window of %d", peak, kWindow);
+  if (!coded_while_full) env.sim.fail("no coded-bit write response arrived while the completion window was full");
+  env.finish();
+}
+
 // Resets land while encode jobs are in flight. The register port must serve an access in
 // the first cycle after reset, and the jobs posted afterwards must be exact.
 void test_encode_reset(Env& env) {

@@ -5,6 +5,7 @@
 void test_encode_case(Env& env);
 void test_encode_hostile(Env& env);
 void test_encode_bounds(Env& env);
+void test_encode_cpl_hold(Env& env);
 void test_encode_invalid(Env& env);
 void test_encode_err_read(Env& env);
 void test_encode_err_write(Env& env);

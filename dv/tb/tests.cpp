@@ -795,6 +795,7 @@ const std::vector<Entry> kTests = {
     {"enc-crc16", test_encode_case, 400000},
     {"enc-invalid", test_encode_invalid, 600000},
     {"enc-bounds", test_encode_bounds, 40000},
+    {"enc-cpl-hold", test_encode_cpl_hold, 400000},
     {"enc-err-read", test_encode_err_read, 1000000},
     {"enc-err-write", test_encode_err_write, 1000000},
     {"enc-reset-mid", test_encode_reset, 2000000},

@@ -22,7 +22,7 @@ TOPTB_LIST := \
   enc-multi:307 enc-c152:308 enc-bg2-short:309 enc-crc16:310 enc-invalid:311 enc-err-read:312 \
   enc-err-write:313 enc-reset-mid:314 enc-mix:315 enc-loop:316 enc-cycles:317 enc-bounds:318 \
   penc-a:331 penc-al:332 penc-pbch:333 penc-rnti:334 penc-e:335 penc-invalid:336 \
-  penc-err-write:337 penc-reset-mid:338 penc-mix:339 gate:401 \
+  penc-err-write:337 penc-reset-mid:338 penc-mix:339 gate:401 enc-cpl-hold:319 \
   cpl-window:146 dr1-all-slots:147
 
 # HARQ poison table order and trimming, and retransmission throughput
