@@ -30,6 +30,7 @@ module sfec_pfront_chk
     input logic                                               store_write,
     input logic                                               recover_start,
     input logic                                               recover_idle,
+    input logic                                               recover_pipe_busy,
     input logic                                               segment_valid
 );
 
@@ -91,6 +92,11 @@ module sfec_pfront_chk
   assert property (@(posedge clk) disable iff (!rst_n) recover_start |-> fetch_done && recover_idle)
   else $error("rate recovery started before its segment was stored");
 
+  // The walk pipeline drains before the segment record, so an idle recovery holds no index
+  a_recover_pipe_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) recover_idle |-> !recover_pipe_busy)
+  else $error("rate-recovery pipeline busy while no segment is in progress");
+
   // CODEWORD FRAMING
   // A codeword is exactly N/32 beats, and its decoded bits leave only against a segment record.
   logic [BeatCountWidth-1:0] in_beat_q;
@@ -119,32 +125,33 @@ module sfec_pfront_chk
 endmodule
 
 bind sfec_pfront sfec_pfront_chk u_pfront_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .desc_valid   (desc.valid),
-    .desc_ready   (desc.ready),
-    .desc_index   (desc.index),
-    .cpl_valid    (cpl.valid),
-    .cpl_ready    (cpl.ready),
-    .cpl_record   (cpl.record),
-    .req_valid    (llr_rd.req_valid),
-    .rsp_ready    (llr_rd.rsp_ready),
-    .in_valid     (pol.in_valid),
-    .in_ready     (pol.in_ready),
-    .in_cw        (pol.in_cw),
-    .in_llr       (pol.in_llr),
-    .in_kind      (pol.in_kind),
-    .in_last      (pol.in_last),
-    .out_valid    (pol.out_valid),
-    .out_ready    (pol.out_ready),
-    .out_last     (pol.out_last),
-    .fetch_start  (fetch_start),
-    .fetch_done   (fetch_done),
-    .store_read   (store_read),
-    .store_write  (u_fetch.response),
-    .recover_start(recover_start),
-    .recover_idle (recover_idle),
-    .segment_valid(segment_valid)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .desc_valid       (desc.valid),
+    .desc_ready       (desc.ready),
+    .desc_index       (desc.index),
+    .cpl_valid        (cpl.valid),
+    .cpl_ready        (cpl.ready),
+    .cpl_record       (cpl.record),
+    .req_valid        (llr_rd.req_valid),
+    .rsp_ready        (llr_rd.rsp_ready),
+    .in_valid         (pol.in_valid),
+    .in_ready         (pol.in_ready),
+    .in_cw            (pol.in_cw),
+    .in_llr           (pol.in_llr),
+    .in_kind          (pol.in_kind),
+    .in_last          (pol.in_last),
+    .out_valid        (pol.out_valid),
+    .out_ready        (pol.out_ready),
+    .out_last         (pol.out_last),
+    .fetch_start      (fetch_start),
+    .fetch_done       (fetch_done),
+    .store_read       (store_read),
+    .store_write      (u_fetch.response),
+    .recover_start    (recover_start),
+    .recover_idle     (recover_idle),
+    .recover_pipe_busy(u_recover.pipe_busy),
+    .segment_valid    (segment_valid)
 );
 
 bind sfec_pfront sfec_dma_client_rd_chk u_llr_rd_chk (
