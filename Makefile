@@ -55,20 +55,24 @@ FORCE:
 # CONTINUOUS INTEGRATION
 # Lint, elaboration, the formal jobs, every test with coverage and every planted fault share
 # one runner and its cores (nproc counts only the cores this process may use). The runner
-# starts targets in the order given, so the longest go first. The compiler cache of the
-# planted faults with a top-level test fills while elab and the HARQ faults run, and the
-# coverage merge runs after everything else.
+# starts targets in the order given, so the longest go first. Every simulation model of CI is
+# compiled through one compiler cache, and the planted-fault copies build with the same
+# variables, so a copy recompiles only the C++ that its fault changes. The unit tests whose
+# models prebuild does not make start ahead of their planted faults for the same reason, and
+# the coverage merge runs after everything else.
 CI_JOBS  := $(shell nproc)
-CI_MAKE  := COVERAGE=1
-CI_LONG  := test-harq test-ldcore test-pscl test-top-throughput-retx lint test-dma test-tbcrc test-ldrr \
-            test-host test-top-throughput test-common
-CI_FIRST := mutants-cache elab mutant-M31 mutant-M32 mutant-M33 mutant-M34 $(MUTANT_TOP) $(CI_LONG)
+CI_MAKE  := COVERAGE=1 MUTANT_WARM=
+CI_ENV   := OBJCACHE=ccache CCACHE_DIR=$(MUTANT_CACHE) CCACHE_BASEDIR=$(CURDIR) CCACHE_NOHASHDIR=1 \
+            CCACHE_MAXSIZE=8G TOPTB_FLAGS="--output-groups 0"
+CI_LONG  := test-harq test-ldcore test-pscl test-dma test-tbcrc test-common test-top-throughput-retx lint \
+            test-ldrr test-host test-top-throughput
+CI_FIRST := $(CI_LONG) elab $(MUTANT_TOP)
 CI_ORDER  = $(CI_FIRST) $(filter-out $(CI_FIRST),$(MUTANT_TARGETS) $(FORMAL_TARGETS) $(TESTS))
 
 .PHONY: ci
 ci:
-	$(MAKE) --no-print-directory -j $(CI_JOBS) $(CI_MAKE) prebuild
-	$(PYTHON) dv/scripts/run_tests.py --jobs $(CI_JOBS) --timeout 2400 --logs $(BUILD)/logs \
+	$(CI_ENV) $(MAKE) --no-print-directory -j $(CI_JOBS) $(CI_MAKE) prebuild
+	$(CI_ENV) $(PYTHON) dv/scripts/run_tests.py --jobs $(CI_JOBS) --timeout 2400 --logs $(BUILD)/logs \
 	  --make-args "$(CI_MAKE)" --last coverage-check $(CI_ORDER)
 
 # SYNTHESIS AND LAYOUT (outside CI)

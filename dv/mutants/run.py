@@ -28,6 +28,8 @@ parser.add_argument("--keep", action="store_true", help="keep the copies")
 parser.add_argument("--ccache", help="compiler cache folder for the copies' C++ builds")
 parser.add_argument("--warm", help="make target built once in a clean copy to fill the compiler cache")
 parser.add_argument("--warm-only", action="store_true", help="fill the compiler cache and stop")
+parser.add_argument("--make-args", nargs="*", default=[],
+                    help="variables for every make run in a copy, such as the caller's COVERAGE=1")
 args = parser.parse_args()
 
 root = pathlib.Path.cwd()
@@ -45,13 +47,14 @@ if pathlib.Path(args.waivers).is_file():
         waivers[ident] = (basis, reason)
 environment = {key: value for key, value in os.environ.items()
                if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
-# Every copy sits at the same depth under the work folder, so with that folder as the base
-# ccache sees the same relative paths in each and reuses the objects a fault leaves unchanged.
-# The top is built without Verilator's output groups, which would put most of the model into
-# a few large files, each recompiled whole when one line in it changes.
+# With the tree's root as ccache's base folder, a compiler run in a copy's build folder sees
+# the same relative paths as in the tree's own, so a copy reuses every object that the caller's
+# clean build with the same make variables left in the cache, and recompiles only the files its
+# fault changes. The top is built without Verilator's output groups, which would put most of
+# the model into a few large files, each recompiled whole when one line in it changes.
 if args.ccache:
     environment.update(OBJCACHE="ccache", CCACHE_DIR=str(pathlib.Path(args.ccache).resolve()),
-                       CCACHE_BASEDIR=str(work), CCACHE_NOHASHDIR="1", CCACHE_MAXSIZE="8G",
+                       CCACHE_BASEDIR=str(root), CCACHE_NOHASHDIR="1", CCACHE_MAXSIZE="8G",
                        TOPTB_FLAGS="--output-groups 0")
 
 
@@ -76,7 +79,7 @@ def run(copy, command, limit, log_name):
 
 
 def run_make(copy, target, limit):
-    return run(copy, ["make", "--no-print-directory", target], limit, f"{target}.log")
+    return run(copy, ["make", "--no-print-directory", *args.make_args, target], limit, f"{target}.log")
 
 
 def build_failed(copy, test):
@@ -126,7 +129,7 @@ def prove(copy):
 # COMPILER CACHE
 def warm_cache():
     """Build the warm target once in a clean copy, under a lock that parallel runs share."""
-    digest = hashlib.sha256()
+    digest = hashlib.sha256(" ".join(args.make_args).encode())
     for path in sorted(root.glob("rtl/**/*")) + [root / "dv/tb/top.mk"]:
         if path.is_file():
             digest.update(path.as_posix().encode() + path.read_bytes())
@@ -141,7 +144,7 @@ def warm_cache():
         (copy / "build").mkdir()
         (copy / "build" / "model").symlink_to(model)
         start = time.time()
-        code = run(copy, ["make", "--no-print-directory", args.warm], 3600, "warm.log")
+        code = run(copy, ["make", "--no-print-directory", *args.make_args, args.warm], 3600, "warm.log")
         print(f"compiler cache filled by {args.warm} in {time.time() - start:.0f} s", flush=True)
         if code != 0:
             raise SystemExit(f"mutants: {args.warm} does not build on the clean tree (log {copy}/warm.log)")

@@ -7,10 +7,12 @@ MUTANT_ALL     := $(foreach row,$(MUTANT_ROWS),mutant-$(firstword $(subst :, ,$(
 MUTANT_TARGETS := $(MUTANT_TOP) $(filter-out $(MUTANT_TOP),$(MUTANT_ALL))
 MUTANT_SHARES  := $(addprefix mutants-,$(sort $(foreach row,$(MUTANT_ROWS),$(call mutant_unit,$(row)))))
 MUTANT_CACHE   := $(abspath $(BUILD))/ccache
-MUTANT_FLAGS    = --work $(BUILD)/mutants --model $(dir $(SFEC_MODEL_LIB)) --ccache $(MUTANT_CACHE)
+MUTANT_FLAGS    = --work $(BUILD)/mutants --model $(dir $(SFEC_MODEL_LIB)) --ccache $(MUTANT_CACHE) \
+                  $(if $(COVERAGE_ON),--make-args COVERAGE=1)
 
 # Rows with a top-level test share one clean build of the top in the compiler cache, so a
 # copy recompiles only the C++ that its fault changes. mutants-cache fills it ahead of them.
+# CI sets MUTANT_WARM empty, because its own builds fill the cache with the same variables.
 MUTANT_WARM := --warm build/toptb/obj/Vsfec_top
 $(MUTANT_TOP) mutants-cache: MUTANT_FLAGS += $(MUTANT_WARM)
 
