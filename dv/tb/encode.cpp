@@ -419,7 +419,8 @@ void test_encode_cpl_hold(Env& env) {
   env.stall_limit = 40000;
   env.run(env.sim.watchdog);
 
-  env.sim.note("at most %d completion writes of ring 1 awaited B, %llu coded-bit responses arrived with the window full",
+  env.sim.note("at most %d completion writes of ring 1 awaited B, %llu coded-bit responses arrived with the window "
+               "full",
                peak, (unsigned long long)coded_while_full);
   if (peak < kWindow) env.sim.fail("at most %d completion writes were open, below the window of %d", peak, kWindow);
   if (!coded_while_full) env.sim.fail("no coded-bit write response arrived while the completion window was full");
