@@ -32,10 +32,17 @@ Running the tests
   honoured), in the order given, and reports each target's wall and processor time
   and the sum of processor time over all targets.
 - The ``ci`` target starts the longest targets first, so that no long target starts
-  last on an otherwise idle machine: the compiler cache of the planted faults
-  (``mutants-cache``), ``elab``, the four planted faults of ``sfec_harq``, those with
-  a top-level test, and then the unit tests by length (``CI_FIRST`` in the Makefile).
-  The top-level tests are short and fill the gaps at the end.
+  last on an otherwise idle machine: the unit tests by length, ``elab`` and the planted
+  faults with a top-level test (``CI_FIRST`` in the Makefile). The planted faults of
+  the units follow, and the top-level tests are short and fill the gaps at the end.
+- Every Verilator model of ``make ci`` compiles through one compiler cache
+  (``build/ccache``, ``OBJCACHE=ccache`` with the tree's root as ccache's base
+  folder), and the top is built without Verilator's output groups. The planted-fault
+  copies build with the same variables, coverage included, so each copy finds the
+  objects of CI's own clean build in the cache and recompiles only the files its fault
+  changes. The unit tests whose model ``make prebuild`` does not build (``test-harq``,
+  ``test-dma``, ``test-tbcrc``, ``test-common``, ``test-host``) start ahead of their
+  planted faults for that reason.
 - A single test runs as ``make test-<name>``. Each builds in its own folder under
   ``$(BUILD)``, which is ``build/`` unless given on the command line.
 
@@ -524,13 +531,19 @@ the run. A failed assertion or the testbench's cycle watchdog is a kill.
   number of any row whose line moved back into the table.
 - ``make mutant-<id>`` runs one row against its test alone, with a 30-minute limit.
   CI runs one such target for every row of the table and relies on its own run of the
-  same test on the clean tree. The copies build without coverage.
+  same test on the clean tree. The copies build with coverage when the caller does
+  (``--make-args COVERAGE=1`` of ``run.py``), so that they share CI's compiler cache.
 - Every copy links the reference-model library of the main build instead of
   building its own.
 - A row whose waiver rests on eqy is proved first, against the unmodified tree. Once
   eqy proves it, its test is not run, because an equivalent fault cannot be caught.
-  Each eqy job collects the whole module into one partition, which is one proof
-  instead of one per net and takes a tenth of the time.
+  The eqy jobs of M05, M06 and M32 collect the whole module into one partition, which
+  is one proof instead of one per net and takes a tenth of the time. That partition of
+  ``sfec_ldenc_load`` (M38) was undecided after 15 minutes, so its job groups only the
+  column state register with the numerator it selects, which eqy proves by induction.
+  Every other partition of the module is proved alone, and the wide column
+  accumulator, which the SAT strategy does not decide within its 60 seconds, falls
+  back to ABC's PDR. The proof takes about 2.5 processor-minutes.
 - ``test-ldcore`` builds its 384-lane model after the 128-lane runs, so a fault that
   those runs catch costs one model build.
 
@@ -550,27 +563,46 @@ fit CI on two cores. We compared three remedies:
   did not measure its build.
 - A shorter directed test saves little, because the build dominates.
 - A compiler cache saves most of the build, and is what we use. With the cache
-  filled, a top-level row costs about 1.5 processor-minutes, against 6 with
-  Verilator's output groups (``make mutant-M38`` and ``make mutant-M36``).
+  filled, a top-level row costs 1.5 to 2.5 processor-minutes with coverage
+  (``make COVERAGE=1 mutant-M35``, ``mutant-M36`` and ``mutant-M44``), against 6 with
+  Verilator's output groups.
 
-Every copy is built with ccache (``OBJCACHE=ccache``), with the folder of the copies
-as ccache's base folder, so each copy compiles under the same relative paths. The
-first top-level row builds the clean top once in a copy of its own under a lock
-(``make mutants-cache``, or ``--warm`` of ``run.py``), and a later copy then
-recompiles only the generated C++ files whose text its fault changes. Verilator is
+Every copy is built with ccache (``OBJCACHE=ccache``), with the tree's root as
+ccache's base folder, so each copy compiles under the same relative paths as the tree
+itself. Outside CI, the first top-level row builds the clean top once in a copy of its
+own under a lock (``make mutants-cache``, or ``--warm`` of ``run.py``). In CI the top
+of ``make prebuild`` fills the cache instead. A later copy then recompiles only the
+generated C++ files whose text its fault changes. Verilator is
 run in every copy, which is not cached. The copies are verilated with
 ``--output-groups 0``, because Verilator otherwise concatenates its output into four
 large files, and a fault in any of them recompiles that whole quarter of the model.
-The cache folder is ``build/ccache`` and the stamp of the clean build hashes the RTL
-and ``dv/tb/top.mk``, so a change to the harness alone does not fill the cache again.
+The cache folder is ``build/ccache`` and the stamp of the clean build hashes the RTL,
+``dv/tb/top.mk`` and the make variables of the copies, so a change to the harness
+alone does not fill the cache again.
 
-The rows of ``sfec_ldenc`` and of the encode side of ``sfec_tbcrc`` (M35 to M42)
-name ``test-top-enc-bounds``, which has one-block TBs, blocks that send every
+The rows of ``sfec_ldenc`` and of the encode side of ``sfec_tbcrc`` (M35 and M37 to
+M42) name ``test-top-enc-bounds``, which has one-block TBs, blocks that send every
 column, error responses on the first and the last coded-bit burst of a job, and a
 cycle watchdog of 40,000 cycles against a clean run of about 5,600. A fault that
 hangs the encoder is caught by the harness's limit of 20,000 cycles without a
 completion, long before the run's wall-clock limit. The rows of ``sfec_pfront`` and
 ``sfec_penc`` name the mix test of their ring.
+
+M36 lets the encoder's write stage take a B response while the end of a finished job
+waits for its completion record, and names ``test-top-enc-cpl-hold``. That test holds
+the B responses of ring 1's completion records until the encoder has written nothing
+for 3,000 cycles, so the ring's window of 16 completion writes fills and the coded-bit
+responses of later jobs arrive behind it. A response taken early leaves the last job
+without its end, which the harness's limit of 40,000 cycles without a completion
+catches.
+
+M44 gives the second stage of the rate-recovery walk in ``sfec_pfront`` a valid index
+in the first cycle after reset, which writes a stray LLR into the codeword banks.
+Every segment fills its banks before its walk, so no stimulus shows the fault at the
+ports, and eqy cannot prove the unit equivalent because the bank contents differ. An
+assertion of ``sfec_pfront_chk`` requires the walk pipeline to be empty while the
+recovery is idle, and ``test-top-pdec-mix`` catches M44 with it in the first cycles
+after reset.
 
 The first draw gave 30 rows: two for the common blocks, four each for ``sfec_host`` and
 ``sfec_dma``, and five each for ``sfec_tbcrc``, ``sfec_ldrr``, ``sfec_ldctl`` and
@@ -956,6 +988,11 @@ Test targets
        most sending every column of every block, E_r off byte boundaries, SLVERR on
        the first coded-bit burst of one job and on the last of another, with a limit
        of 20,000 cycles without a completion
+   * - ``test-top-enc-cpl-hold``
+     - 24 one-block TBs on ring 1 with the B responses of the ring's completion
+       records held until the encoder has written nothing for 3,000 cycles. It fails
+       unless 16 completion writes of the ring are open at once and a coded-bit
+       response arrives while they are.
    * - ``test-top-enc-invalid``
      - 14 failing descriptors between valid jobs, touching nothing but their slots
    * - ``test-top-enc-err-read``, ``test-top-enc-err-write``
@@ -1063,11 +1100,8 @@ What is not verified
   simulation by ``sfec_host_chk``, ``sfec_harq_chk``, ``sfec_dma_chk``,
   ``sfec_top_chk`` and the harness.
 - Planted fault M33 in ``sfec_harq`` survives ``test-harq`` (M32 is proved equivalent
-  by eqy), M36 and M38 in ``sfec_ldenc`` survive ``test-top-enc-bounds`` and M44 in
-  ``sfec_pfront`` survives ``test-top-pdec-mix``, each without a test or a proof. Their
-  CI targets are listed in ``dv/known_failures.txt``. An eqy proof of M38 over
-  ``sfec_ldenc_load`` with the dividers as black boxes was undecided after 15 minutes,
-  and a miter of M33 found no result in 20 minutes.
+  by eqy) without a test or a proof. Its CI target is listed in
+  ``dv/known_failures.txt``. A miter of M33 found no result in 20 minutes.
 - BLER curves run on the model outside CI.
 - The gate-level targets, ``make synth``, ``make pnr`` and ``make pnr-report`` run outside CI.
 - ``test-ldcore`` reports the engine's cycles per block without a bound. The
