@@ -14,8 +14,8 @@ COVERAGE_POINTS      := $(abspath $(filter-out %_unit.sv,$(wildcard dv/coverage/
 # Tests that simulate no RTL write no data
 COVERAGE_TESTS = $(filter-out test-model test-model-encode test-tables,$(TESTS))
 
-# The planted-fault runner strips MAKEFLAGS, so keeping COVERAGE out of the environment keeps
-# the mutant copies without coverage.
+# The planted-fault runner strips MAKEFLAGS and passes the caller's variables on its own
+# command line, so COVERAGE stays out of the environment.
 unexport COVERAGE
 
 ifneq ($(COVERAGE_ON),)
