@@ -199,6 +199,45 @@ module sfec_harq_chk
   assert property (@(posedge clk) disable iff (!rst_n) read_fire |-> !read_overlap)
   else $error("HARQ read overlaps a HARQ write awaiting its response");
 
+  // A request, accepted or not, also stays clear of a write taken on AW in the same cycle
+  logic aw_overlap_now;
+
+  assign aw_overlap_now = aw_fire && (aw_addr <= read_last) &&
+      (rd_req_addr <= aw_addr + BeatAddrWidth'(aw_len));
+
+  a_read_request_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid |-> !read_overlap && !aw_overlap_now)
+  else $error("HARQ read request overlaps a HARQ write awaiting its response");
+
+  // OPEN READS
+  // No write goes out over a read whose last beat has not returned
+  beat_addr_t read_first_fifo[MaxWrites];
+  beat_addr_t read_last_fifo [MaxWrites];
+  logic       write_overlap;
+
+  always_ff @(posedge clk) begin
+    if (read_fire) begin
+      read_first_fifo[read_tail_q] <= rd_req_addr;
+      read_last_fifo[read_tail_q]  <= read_last;
+    end
+  end
+
+  always_comb begin
+    write_overlap = 1'b0;
+    for (int unsigned slot = 0; slot < MaxWrites; slot++) begin
+      if ((SlotWidth + 1)'((SlotWidth'(slot) - read_head_q)) < reads_q &&
+          (read_first_fifo[slot] <= aw_addr + BeatAddrWidth'(aw_len)) &&
+          (aw_addr <= read_last_fifo[slot])) begin
+        write_overlap = 1'b1;
+      end
+    end
+  end
+
+  a_write_apart_from_open_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_valid |-> !write_overlap)
+  else $error("HARQ write overlaps a HARQ read still returning");
+
   a_write_table_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(aw_fire && !b_valid && (write_count_q == (SlotWidth + 1)'(MaxWrites))))
