@@ -640,8 +640,9 @@ bounded proof (BMC) covers only traces of its depth from reset.
      - bounded, 16 cycles from reset (BMC). Within the bound the covers reach a failed
        fetch delivered as the second descriptor of every ring and a two-beat burst
        ending at a 4 KB line. A ring's fifth descriptor is not reached, so ring wrap
-       and index wrap are outside the bound. PDR ran 25 minutes, and 30 minutes with
-       queues of two entries, without a result.
+       and index wrap are outside the bound. PDR ran 25 minutes, 30 minutes with
+       queues of two entries, and 15 minutes with queues and route FIFO of two entries
+       and rings of two and four entries, without a result.
    * - ``formal-dma_read``
      - ``sfec_dma_read`` with two clients and four slots, against a memory that
        returns the bursts of different IDs in any order and interleaves their beats,
@@ -654,26 +655,77 @@ bounded proof (BMC) covers only traces of its depth from reset.
      - bounded, 14 cycles from reset (BMC). The covers reach all four slots held at
        step 7 and each client's second burst at step 11, but a client's fifth burst,
        which reuses a slot-order entry, is not reached within 15 steps. The bound
-       therefore does not cover every slot state. PDR ran 20 minutes without a
-       result.
+       therefore does not cover every slot state. PDR ran 20 minutes, 15 minutes with
+       two slots and 10 minutes with one client and two slots, without a result.
+       k-induction of depth 8 at two slots fails on the order property, because the
+       wrapper ties no state of the design to its scoreboard. At two slots the covers
+       reach a client's second burst at step 15, and each BMC step from step 13 on
+       takes about three times as long as the one before.
 
-Two planted faults in ``sfec_harq`` survive ``test-harq``:
+   * - ``formal-harq``
+     - ``sfec_harq`` at full size, fed by a planner and rate recovery with jobs of one
+       to three blocks on two tags, strides of one or two beats at bases among the
+       first four beats, combining, write-back, skipped blocks and LLR read errors at
+       random, and early commands up to two blocks ahead of their beats. Read and write
+       memories take up to two bursts each, return read data in request order and
+       answer writes in AW order, with errors at random. Poison clears at random.
+     - No read request, accepted or not, overlaps a HARQ write that awaits its B
+       response or is taken on AW in the same cycle. No write is offered over a read
+       whose last beat has not returned.
+     - bounded, 12 cycles from reset (BMC). The covers reach a batch of two blocks at
+       step 5, a read request, a block command held by an older overlapping entry and a
+       read-ahead, each while a write awaits its response, at step 10, a poisoned region and a reused tag at step
+       11, and a block failed with HARQ_DEP at step 14.
+   * - ``formal-m33``
+     - ``sfec_harq_merge`` and its copy with planted fault M33, under a plan stream
+       that opens with a start of block after reset
+     - Until the first start of block is taken, no pack beat is offered and the merge
+       stays in its stream state at bit offset zero, and taking that beat clears the
+       pack register. Before the proof, yosys checks in both copies that the pack
+       register feeds only itself and ``pack_data``.
+     - proved (k-induction, depth 2), both copies
+
+The HARQ environment of ``formal-harq`` follows the interface rules of the planner
+and rate recovery: the planner skips and aborts every block of a job after the first
+one it skips, spans lie within Ncb, a combining job's new span holds its stored span,
+and a tag is reused only after the HARQ_DONE of its previous job. Blocks carry only
+punctured columns, so the merge reads and writes all of a block's stored beats at the
+block's end. The data of the llr and memory beats is zero, because no address or
+count depends on it. Non-reset registers start at zero in the proof.
+
+Regions of one to six beats that start within four beats are equal, nested, partly
+overlapping or apart, and a later job's blocks fall inside an earlier job's stride.
+With two tags, a later job reuses the tag of an earlier one. Two blocks of lead let
+the front decide a block while the previous one streams and its writes are
+outstanding. The bound is set by the solver time, since the thirteenth step alone
+took about four minutes on a loaded machine. Within 12 cycles a job runs from its
+command to its first write, so the bound covers the hand-over from one job's writes to
+the next job's reads and one batch, but not a full poison table, a batch closed on its
+block count or buffer room, or a second write-back of a region that an earlier job
+poisoned. ``make formal-sim`` runs the same
+wrapper in Verilator for 200,000 cycles with resets in traffic, where the concurrent
+forms of the properties are checked. ``a_read_request_apart`` and
+``a_write_apart_from_open_reads`` in ``sfec_harq_chk`` repeat both properties in every
+test that builds ``sfec_harq``.
+
+Two planted faults in ``sfec_harq`` survive ``test-harq`` and are shown to be
+unobservable:
 
 - M32 makes the batch-full test of ``sfec_harq_front`` compare with ``>=`` instead of
   ``>``. ``write_beats_q`` is nine bits wide, so twice its value is at most 1,022 and
   neither form ever reaches the 1,024-beat write buffer. eqy proves the module
   equivalent (``dv/mutants/eqy/M32.eqy``), and the planted-fault run uses that proof.
-- M33 resets the pack register of ``sfec_harq_merge`` to ones. The register is read
-  only after a block's first beat has cleared it, provided the plan stream starts
-  with a first beat after reset, which ``a_plan_framed`` in ``sfec_harq_chk`` asserts
-  in every test that builds the unit. eqy cannot carry that assumption. A SymbiYosys
-  miter of the merge and its faulty copy under the assumption, with equality of every
-  register as induction helpers, ran 20 minutes with yices and with bitwuzla, and PDR
-  10 minutes, without a result, so M33 has no proof.
-
-The HARQ read-after-write interlock (no HARQ read overlapping a write that awaits its
-B response) has no formal proof. It is checked in simulation by ``sfec_harq_chk``,
-``sfec_dma_chk``, ``sfec_top_chk`` and ``AxiMonitor``.
+- M33 resets the pack register of ``sfec_harq_merge`` to ones. The register feeds only
+  itself and ``pack_data``, and ``pack_data`` is taken only with ``pack_valid``. After
+  reset, ``formal-m33`` proves that no beat is taken and no pack beat is offered
+  before the first start of block, which clears the register in both copies. From
+  that beat on, every register of the two copies is equal. The proof assumes that the
+  plan stream opens with a start of block, which ``a_plan_framed`` in
+  ``sfec_harq_chk`` asserts in every test that builds the unit. eqy cannot carry the
+  assumption, and a miter of the two copies with equality of every register as
+  induction helpers gave no result in 10 minutes with yices, bitwuzla, boolector or
+  PDR after signal correspondence. ``dv/formal/planted_copy.py`` writes the faulty
+  copy from the row of ``dv/mutants/mutants.tsv``.
 
 Coverage
 --------

@@ -3,8 +3,8 @@
 # under random stimulus, where their concurrent assertions are checked.
 FORMAL_DIR     := $(BUILD)/formal
 FORMAL_TIMEOUT := 900
-FORMAL_JOBS    := fifo dma_read host_fetch host_cpl
-FORMAL_SIMS    := fifo3 fifo4 skid ram_fifo dma_read host_fetch host_cpl
+FORMAL_JOBS    := fifo dma_read host_fetch host_cpl harq m33
+FORMAL_SIMS    := fifo3 fifo4 skid ram_fifo dma_read host_fetch host_cpl harq
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_JOBS)) formal-sim
 
 FORMAL_FIFO_FILES := rtl/common/sfec_ram_1r1w.sv rtl/common/sfec_fifo.sv rtl/common/sfec_skid.sv \
@@ -24,6 +24,14 @@ FORMAL_SIM_dma_read   := rtl/pkg/sfec_pkg.sv rtl/common/sfec_ram_1r1w.sv rtl/com
   dv/formal/sfec_dma_read_formal.sv
 FORMAL_SIM_host_fetch := $(FORMAL_HOST_FILES) dv/formal/sfec_host_fetch_formal.sv
 FORMAL_SIM_host_cpl   := $(FORMAL_HOST_FILES) dv/formal/sfec_host_cpl_formal.sv
+FORMAL_SIM_harq       := rtl/pkg/sfec_pkg.sv rtl/harq/sfec_harq_pkg.sv rtl/intf/sfec_cb_if.sv \
+  rtl/intf/sfec_llr_if.sv rtl/intf/sfec_dma_rd_if.sv rtl/intf/sfec_dma_wr_if.sv \
+  rtl/intf/sfec_evt_if.sv rtl/intf/sfec_status_if.sv rtl/common/sfec_fifo.sv rtl/common/sfec_skid.sv \
+  rtl/common/sfec_ram_1r1w.sv rtl/common/macros/fakeregfile_128x64.sv \
+  rtl/common/macros/fakeregfile_64x64.sv rtl/common/macros/fakeregfile_32x46.sv \
+  rtl/common/sfec_ram_fifo.sv rtl/common/sfec_burst_split.sv rtl/harq/sfec_harq_front.sv \
+  rtl/harq/sfec_harq_merge.sv rtl/harq/sfec_harq_reader.sv rtl/harq/sfec_harq_writer.sv \
+  rtl/harq/sfec_harq_track.sv rtl/harq/sfec_harq.sv dv/formal/sfec_harq_formal.sv
 
 FORMAL_TOP_fifo3      := sfec_fifo_formal
 FORMAL_TOP_fifo4      := sfec_fifo_formal
@@ -32,6 +40,7 @@ FORMAL_TOP_ram_fifo   := sfec_fifo_formal
 FORMAL_TOP_dma_read   := sfec_dma_read_formal
 FORMAL_TOP_host_fetch := sfec_host_fetch_formal
 FORMAL_TOP_host_cpl   := sfec_host_cpl_formal
+FORMAL_TOP_harq       := sfec_harq_formal
 
 .PHONY: formal formal-sim $(addprefix formal-,$(FORMAL_JOBS)) $(addprefix formal-sim-,$(FORMAL_SIMS))
 
@@ -44,6 +53,14 @@ $(addprefix formal-,$(FORMAL_JOBS)): formal-%:
 	  > $(abspath $(FORMAL_DIR))/$*.log 2>&1 \
 	  || { grep -E "summary|DONE|ERROR" $(abspath $(FORMAL_DIR))/$*.log; exit 1; }
 	@grep -E "DONE|summary: (engine|successful)" $(FORMAL_DIR)/$*.log
+
+# The M33 job reads a copy of the merge with the planted fault applied and its module renamed
+formal-m33: $(FORMAL_DIR)/sfec_harq_merge_m33.sv
+formal-m33: export M33_SOURCE = $(abspath $(FORMAL_DIR))/sfec_harq_merge_m33.sv
+
+$(FORMAL_DIR)/sfec_harq_merge_m33.sv: dv/mutants/mutants.tsv rtl/harq/sfec_harq_merge.sv dv/formal/planted_copy.py
+	@mkdir -p $(FORMAL_DIR)
+	python3 dv/formal/planted_copy.py M33 $@
 
 formal-sim: $(addprefix formal-sim-,$(FORMAL_SIMS))
 
