@@ -686,12 +686,15 @@ bounded proof (BMC) covers only traces of its depth from reset.
      - proved (k-induction, depth 2), both copies
 
 The HARQ environment of ``formal-harq`` follows the interface rules of the planner
-and rate recovery: the planner skips and aborts every block of a job after the first
-one it skips, spans lie within Ncb, a combining job's new span holds its stored span,
-and a tag is reused only after the HARQ_DONE of its previous job. Blocks carry only
-punctured columns, so the merge reads and writes all of a block's stored beats at the
-block's end. The data of the llr and memory beats is zero, because no address or
-count depends on it. Non-reset registers start at zero in the proof.
+and rate recovery: the planner sets skip and abort together and keeps them set for
+the rest of the job, spans lie within Ncb, and a tag is reused only after the HARQ_DONE
+of its previous job. ``a_tag_closed_at_start``, ``a_skip_with_abort``,
+``a_skip_to_job_end`` and ``a_spans_within_ncb`` in ``sfec_harq_chk`` assert these
+rules in every test that builds the unit. The early commands lead their beats by
+at most two blocks. Blocks carry only punctured columns, so the merge reads and writes
+all of a block's stored beats at the block's end. The data of the llr and memory beats
+is zero, because no address or count depends on it. Non-reset registers start at zero
+in the proof.
 
 Regions of one to six beats that start within four beats are equal, nested, partly
 overlapping or apart, and a later job's blocks fall inside an earlier job's stride.
@@ -702,7 +705,10 @@ took about four minutes on a loaded machine. Within 12 cycles a job runs from it
 command to its first write, so the bound covers the hand-over from one job's writes to
 the next job's reads and one batch, but not a full poison table, a batch closed on its
 block count or buffer room, or a second write-back of a region that an earlier job
-poisoned. ``make formal-sim`` runs the same
+poisoned. On copies of the unit with the front's wait for an older overlapping entry
+removed, or with the writer's batch hold removed, the job finds a counterexample at
+step 8. A copy whose own reads skip the check for the job's open writes passes the
+bound. ``make formal-sim`` runs the same
 wrapper in Verilator for 200,000 cycles with resets in traffic, where the concurrent
 forms of the properties are checked. ``a_read_request_apart`` and
 ``a_write_apart_from_open_reads`` in ``sfec_harq_chk`` repeat both properties in every

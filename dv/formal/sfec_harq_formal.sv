@@ -84,8 +84,8 @@ module sfec_harq_formal
   assign stride = free[21] ? beat_addr_t'(2) : beat_addr_t'(1);
   assign done = evt.valid && evt.code == EVT_HARQ_DONE;
 
-  // A combining job's spans lie within Ncb and its new span holds the stored one. Once
-  // the planner knows an error of the job, it skips and aborts every later block.
+  // Spans lie within Ncb. Once the planner knows an error of the job, it skips and
+  // aborts every later block.
   assign ncb = free[21] ? NcbWidth'(170) : NcbWidth'(85);
   assign span_a = (NcbWidth'(free[31:24]) > ncb) ? ncb : NcbWidth'(free[31:24]);
   assign span_b = (NcbWidth'(free[39:32]) > ncb) ? ncb : NcbWidth'(free[39:32]);
@@ -100,7 +100,7 @@ module sfec_harq_formal
       next.harq_combine = free[22];
       next.harq_writeback = free[23];
       next.stored_span = free[22] ? span_a : '0;
-      next.new_span = (free[22] && span_b < span_a) ? span_a : span_b;
+      next.new_span = span_b;
       next.harq_addr = addr_t'({base, 6'b0});
       next.harq_region_end = addr_t'({base + stride * (beat_addr_t'(blocks) + 1'b1), 6'b0});
       next.abort = free[40] && choice[3];

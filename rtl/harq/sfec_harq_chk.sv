@@ -390,6 +390,38 @@ module sfec_harq_chk
       in_first |-> (job_writes_q[next_cmd.job] == '0))
   else $error("job tag reused while its HARQ writes are outstanding");
 
+  // PLANNER RULES
+  // The formal environment of sfec_harq relies on these
+  logic [NumJobs-1:0] skipped_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      skipped_q <= '0;
+    end else if (next_valid && next_ready) begin
+      skipped_q[next_cmd.job] <= next_cmd.skip || (skipped_q[next_cmd.job] && !next_cmd.first);
+    end
+  end
+
+  a_tag_closed_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) in_first |-> !job_open_q[next_cmd.job])
+  else $error("job tag reused before the HARQ_DONE of its last job");
+
+  a_skip_with_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      next_valid |-> (next_cmd.skip == next_cmd.abort))
+  else $error("block command skipped without abort or aborted without skip");
+
+  a_skip_to_job_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      next_valid && !next_cmd.first && skipped_q[next_cmd.job] |-> next_cmd.skip)
+  else $error("block command not skipped after an earlier block of its job was");
+
+  a_spans_within_ncb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      next_valid && !next_cmd.skip |-> (next_cmd.new_span <= next_cmd.ncb) &&
+      (!next_cmd.harq_combine || (next_cmd.stored_span <= next_cmd.ncb)))
+  else $error("block command with a HARQ span outside Ncb");
+
   // READS AFTER WRITES
   // A read belongs to the latest combining job whose stored beats, at any block's stride,
   // hold it, since later blocks may be read ahead of their first beat. No read is
