@@ -41,6 +41,7 @@ rows = [row for row in rows if (not args.units or row[1] in args.units)
 if not rows:
     raise SystemExit("mutants: no rows drawn for these units")
 waivers = {}
+PROOFS = ("eqy", "sby")
 if pathlib.Path(args.waivers).is_file():
     for line in pathlib.Path(args.waivers).read_text().splitlines()[1:]:
         ident, basis, reason = line.split("\t")
@@ -119,8 +120,10 @@ if not args.no_clean:
             limits[test] = (args.timeout or max(300, 4 * int(seconds))) if code == 0 else None
 
 
-def prove(copy):
-    """Run the row's eqy proof against the unmodified tree."""
+def prove(copy, basis):
+    """Run the row's eqy proof against the unmodified tree, or its SymbiYosys job in that tree."""
+    if basis == "sby":
+        return run_make(base, f"formal-{copy.name.lower()}", 1800) == 0
     (copy / "gold").symlink_to(base)
     return run(copy, ["eqy", "-j", "2", "-f", f"dv/mutants/eqy/{copy.name}.eqy", "-d",
                       "build/eqy"], 1800, "eqy.log") == 0
@@ -182,16 +185,17 @@ def run_mutant(row):
     target.write_text("".join(lines))
     start = time.time()
 
-    # A fault that eqy proves equivalent cannot be caught, so its test is not run
-    proved = waivers.get(ident, ("",))[0] == "eqy" and prove(copy)
+    # A fault proved equivalent cannot be caught, so its test is not run
+    basis = waivers.get(ident, ("",))[0]
+    proved = basis in PROOFS and prove(copy, basis)
     result = 0 if proved else run_make(copy, test, limits[test])
     seconds = time.time() - start
     if proved:
-        verdict, note = "equivalent", "eqy proves it"
+        verdict, note = "equivalent", f"{basis} proves it"
     elif result is None:
         verdict, note = "no-verdict", f"time-out after {limits[test]} s"
-    elif result == 0 and waivers.get(ident, ("",))[0] == "eqy":
-        verdict, note = "survived", "eqy does not prove it"
+    elif result == 0 and basis in PROOFS:
+        verdict, note = "survived", f"{basis} does not prove it"
     elif result == 0:
         verdict, note = "survived", waivers.get(ident, ("", ""))[1]
     elif build_failed(copy, test):
@@ -241,9 +245,9 @@ output.write_text("id\tunit\ttest\tverdict\tseconds\tnote\n"
 # A survivor passes only with a waiver; at most two waivers may rest on an argument alone.
 verdicts = [line.split("\t") for line in results]
 unexplained = [v[0] for v in verdicts if v[3] == "survived"
-               and waivers.get(v[0], ("eqy",))[0] == "eqy"]
+               and waivers.get(v[0], ("eqy",))[0] in PROOFS]
 unrun = [v[0] for v in verdicts if v[3] in ("no-verdict", "no-build", "gone")]
-argued = [ident for ident, (basis, _reason) in waivers.items() if basis != "eqy"]
+argued = [ident for ident, (basis, _reason) in waivers.items() if basis not in PROOFS]
 killed = sum(v[3] == "killed" for v in verdicts)
 proved = sum(v[3] == "equivalent" for v in verdicts)
 print(f"{killed} killed, {proved} proved equivalent, "

@@ -201,6 +201,45 @@ module sfec_harq_chk
   assert property (@(posedge clk) disable iff (!rst_n) read_fire |-> !read_overlap)
   else $error("HARQ read overlaps a HARQ write awaiting its response");
 
+  // A request, accepted or not, also stays clear of a write taken on AW in the same cycle
+  logic aw_overlap_now;
+
+  assign aw_overlap_now = aw_fire && (aw_addr <= read_last) &&
+      (rd_req_addr <= aw_addr + BeatAddrWidth'(aw_len));
+
+  a_read_request_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_req_valid |-> !read_overlap && !aw_overlap_now)
+  else $error("HARQ read request overlaps a HARQ write awaiting its response");
+
+  // OPEN READS
+  // No write goes out over a read whose last beat has not returned
+  beat_addr_t read_first_fifo[MaxWrites];
+  beat_addr_t read_last_fifo [MaxWrites];
+  logic       write_overlap;
+
+  always_ff @(posedge clk) begin
+    if (read_fire) begin
+      read_first_fifo[read_tail_q] <= rd_req_addr;
+      read_last_fifo[read_tail_q]  <= read_last;
+    end
+  end
+
+  always_comb begin
+    write_overlap = 1'b0;
+    for (int unsigned slot = 0; slot < MaxWrites; slot++) begin
+      if ((SlotWidth + 1)'((SlotWidth'(slot) - read_head_q)) < reads_q &&
+          (read_first_fifo[slot] <= aw_addr + BeatAddrWidth'(aw_len)) &&
+          (aw_addr <= read_last_fifo[slot])) begin
+        write_overlap = 1'b1;
+      end
+    end
+  end
+
+  a_write_apart_from_open_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_valid |-> !write_overlap)
+  else $error("HARQ write overlaps a HARQ read still returning");
+
   a_write_table_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(aw_fire && !b_valid && (write_count_q == (SlotWidth + 1)'(MaxWrites))))
@@ -352,6 +391,38 @@ module sfec_harq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       in_first |-> (job_writes_q[next_cmd.job] == '0))
   else $error("job tag reused while its HARQ writes are outstanding");
+
+  // PLANNER RULES
+  // The formal environment of sfec_harq relies on these
+  logic [NumJobs-1:0] skipped_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      skipped_q <= '0;
+    end else if (next_valid && next_ready) begin
+      skipped_q[next_cmd.job] <= next_cmd.skip || (skipped_q[next_cmd.job] && !next_cmd.first);
+    end
+  end
+
+  a_tag_closed_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) in_first |-> !job_open_q[next_cmd.job])
+  else $error("job tag reused before the HARQ_DONE of its last job");
+
+  a_skip_with_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      next_valid |-> (next_cmd.skip == next_cmd.abort))
+  else $error("block command skipped without abort or aborted without skip");
+
+  a_skip_to_job_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      next_valid && !next_cmd.first && skipped_q[next_cmd.job] |-> next_cmd.skip)
+  else $error("block command not skipped after an earlier block of its job was");
+
+  a_spans_within_ncb :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      next_valid && !next_cmd.skip |-> (next_cmd.new_span <= next_cmd.ncb) &&
+      (!next_cmd.harq_combine || (next_cmd.stored_span <= next_cmd.ncb)))
+  else $error("block command with a HARQ span outside Ncb");
 
   // READS AFTER WRITES
   // A read belongs to the latest combining job whose stored beats, at any block's stride,
