@@ -123,7 +123,9 @@ if not args.no_clean:
 def prove(copy, basis):
     """Run the row's eqy proof against the unmodified tree, or its SymbiYosys job in that tree."""
     if basis == "sby":
-        return run_make(base, f"formal-{copy.name.lower()}", 1800) == 0
+        target = f"formal-{copy.name.lower()}"
+        return run(copy, ["make", "--no-print-directory", "-C", str(base), *args.make_args, target],
+                   1800, f"{target}.log") == 0
     (copy / "gold").symlink_to(base)
     return run(copy, ["eqy", "-j", "2", "-f", f"dv/mutants/eqy/{copy.name}.eqy", "-d",
                       "build/eqy"], 1800, "eqy.log") == 0
