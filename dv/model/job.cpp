@@ -19,8 +19,10 @@ bool HarqState::blocks_combine(const Region& region) const {
 void HarqState::poison(const Region& region) {
   if (regions_.size() < kEntries) {
     regions_.push_back(region);
-  } else {
+  } else if (!sticky_) {
     sticky_ = true;
+    sticky_region_ = region;
+    sticky_entry_ = region;
   }
 }
 
@@ -45,7 +47,11 @@ void HarqState::release_covered(const Region& region) {
       upper_parts.push_back({region.end, entry.end});
     } else {
       kept.push_back(entry);
-      sticky_ = true;
+      if (!sticky_) {
+        sticky_ = true;
+        sticky_region_ = region;
+        sticky_entry_ = entry;
+      }
     }
   }
   kept.insert(kept.end(), upper_parts.begin(), upper_parts.end());
@@ -55,6 +61,25 @@ void HarqState::release_covered(const Region& region) {
 void HarqState::clear() {
   regions_.clear();
   sticky_ = false;
+  sticky_region_ = sticky_entry_ = {0, 0};
+}
+
+bool HarqState::sticky_unordered(const Region& region) const {
+  return sticky_ && !overlaps(region, sticky_region_) && !overlaps(region, sticky_entry_);
+}
+
+HarqState HarqState::without_sticky() const {
+  HarqState state = *this;
+  state.sticky_ = false;
+  state.sticky_region_ = state.sticky_entry_ = {0, 0};
+  return state;
+}
+
+void HarqState::keep_sticky(const HarqState& from) {
+  if (!from.sticky_) return;
+  sticky_ = true;
+  sticky_region_ = from.sticky_region_;
+  sticky_entry_ = from.sticky_entry_;
 }
 
 // COMPLETION RECORD

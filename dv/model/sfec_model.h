@@ -311,9 +311,17 @@ class HarqState {
   void release_covered(const Region& region);  // clean write-back drops, trims or splits
   void clear();  // HARQ_CTRL[0]
 
+  // A combining job on a region that overlaps neither the region of the decision that set the
+  // flag nor the entry it could not split is not ordered against that decision.
+  bool sticky_unordered(const Region& region) const;
+  HarqState without_sticky() const;    // the table such a job may be checked against
+  void keep_sticky(const HarqState& from);  // flag and its cause back after such a job
+
  private:
   std::vector<Region> regions_;
   bool sticky_ = false;
+  Region sticky_region_{0, 0};  // region of the decision that set the flag
+  Region sticky_entry_{0, 0};   // entry it could not split, or its own unrecorded region
 };
 
 // JOBS

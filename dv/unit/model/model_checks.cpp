@@ -86,6 +86,18 @@ void check_poison_table() {
   check(table(full).size() == HarqState::kEntries && table(full)[3] == std::make_pair<uint64_t, uint64_t>(0x30000, 0x31000),
         "the entry that could not split stays whole");
   check(full.blocks_combine({0x90000, 0x91000}), "the flag blocks every combining job");
+
+  // Combining jobs not ordered against the decision that set the flag
+  check(full.sticky_unordered({0x90000, 0x91000}), "a region clear of the split and its entry is not ordered");
+  check(!full.sticky_unordered({0x30800, 0x30900}), "a region inside the unsplit entry is ordered");
+  check(!full.sticky_unordered({0x2F000, 0x30500}), "a region over the split is ordered");
+  HarqState unordered = full.without_sticky();
+  check(!unordered.blocks_combine({0x90000, 0x91000}) && unordered.blocks_combine({0x50000, 0x50100}),
+        "without the flag the table still blocks its own entries");
+  unordered.release_covered({0x90000, 0x91000});
+  unordered.keep_sticky(full);
+  check(unordered.sticky() && unordered.sticky_unordered({0x90000, 0x91000}) && !unordered.sticky_unordered({0x30000, 0x30100}),
+        "the flag and its cause come back after an unordered job");
   full.clear();
   check(!full.sticky() && full.regions().empty(), "HARQ_CTRL[0] empties the table and clears the flag");
   check(!full.blocks_combine({0x30000, 0x31000}), "nothing blocks after the clear");
@@ -100,6 +112,10 @@ void check_poison_table() {
   HarqState overflow;
   for (uint64_t i = 0; i < HarqState::kEntries + 1; ++i) overflow.poison({0x10000 * i, 0x10000 * i + 0x1000});
   check(overflow.sticky() && overflow.regions().size() == HarqState::kEntries, "a ninth region is not recorded");
+  check(!overflow.sticky_unordered({0x80800, 0x80900}) && overflow.sticky_unordered({0x90000, 0x90100}),
+        "only a region over the unrecorded one is ordered against the overflow");
+  overflow.clear();
+  check(!overflow.sticky_unordered({0x90000, 0x90100}), "no unordered check after the clear");
 }
 
 void check_write_back_poisoning() {
