@@ -316,6 +316,19 @@ one target per test, each with its own seed.
   payload against the TB py3gpp encoded, and at the end checks that every job
   completed, the indices agree, no ring is busy and no memory transaction is left.
 
+The model applies poison decisions in ring order, which leaves one result open. A
+combining job whose region overlaps neither the region nor the unsplit entry of the
+decision that set the sticky flag may combine or fail with HARQ_DEP when its doorbell
+came before that job's completion record was issued. ``Env`` takes the doorbell
+cycle as the first check after the write and the completion at the record's AW, so
+the window is never wider than the specification allows. For such a job the record
+is compared with the model run on the table without the flag when the design
+combined, and with the ring-order run when it did not. A job that combined has its
+HARQ reads, HARQ writes and payload checked against that run, and the flag is kept
+for the jobs that follow. A job that failed must have issued no HARQ read and left
+its payload and HARQ region unchanged. Every other job has exactly one expected
+result.
+
 The memory profiles are:
 
 .. list-table::
@@ -928,8 +941,10 @@ Test targets
        overlaps the second while its B responses are held. Every job must complete.
    * - ``test-top-harq-sticky-order``
      - eight poisoned entries, then a clean TB whose split sets ``STATUS[4]`` and,
-       right behind it, a retransmission on another process, which must be HARQ_DEP
-       in ring order. It fails today and is listed in ``dv/known_failures.txt``.
+       right behind it, a retransmission on another process, which may combine or be
+       HARQ_DEP and fails the test if its doorbell was not early enough. After a
+       ``sync`` a retransmission on a third, unpoisoned process must be HARQ_DEP, and
+       after ``HARQ_CTRL[0]`` the same process must combine
    * - ``test-top-throughput-retx1``
      - 200 single-block retransmissions at Z = 384, each on its own process,
        combining with write-back over values stored by an untimed first pass, at the

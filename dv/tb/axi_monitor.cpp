@@ -68,6 +68,7 @@ void AxiMonitor::check_harq_read(uint64_t address, uint32_t len, bool first, boo
     sim_.fail("HARQ read at 0x%010llx..0x%010llx lies in no combining job's HARQ region", (unsigned long long)read.lo,
               (unsigned long long)read.hi);
   if (first) {
+    for (auto& [owner, range] : readers) harq_reads_by_job[owner]++;
     harq_reads_checked++;
     if (!harq_writes_.empty()) harq_reads_while_writing++;
   }

@@ -269,8 +269,11 @@ void Env::completion_write(int, uint64_t address, uint8_t resp, bool issue) {
                  (unsigned long long)address, index, (unsigned long long)ring.cpl_slot(index));
       if (uint16_t(index - ring.completed()) >= uint16_t(ring.rung() - ring.completed()))
         sim.fail("ring %d completion record for index %u, which was never posted", r, index);
-      for (Job* job : in_flight_[r])
-        if (job->index == index && job->encode) encode_completion_issued(*this, *job);
+      for (Job* job : in_flight_[r]) {
+        if (job->index != index) continue;
+        if (job->record_cycle == 0) job->record_cycle = sim.cycle;
+        if (job->encode) encode_completion_issued(*this, *job);
+      }
       cpl_issued_[r]++;
     } else if (resp == 0) {
       ring.cpl_writes++;
@@ -291,11 +294,11 @@ void Env::completion_write(int, uint64_t address, uint8_t resp, bool issue) {
 // this job's own image. A job that read an errored burst has no known image. It poisons its
 // region anyway, and it takes bursts in order until one repeats a beat it already holds,
 // because blocks pass the HARQ stage in job order.
-void Env::claim_harq_writes(Job& job) {
+void Env::claim_harq_writes(Job& job, const sfec::HarqState& state) {
   const auto& d = job.plan.desc;
   const auto& p = job.plan;
   if (!p.valid || !d.harq_writeback) return;
-  if (d.harq_combine && harq.blocks_combine({job.harq_region.lo, job.harq_region.hi})) {
+  if (d.harq_combine && state.blocks_combine({job.harq_region.lo, job.harq_region.hi})) {
     job.errors.writeback_incomplete = true;
     return;
   }
@@ -310,7 +313,7 @@ void Env::claim_harq_writes(Job& job) {
   sfec::JobResult expected;
   if (check_data) {
     auto raw = desc_bytes(job.desc);
-    sfec::HarqState scratch = harq;
+    sfec::HarqState scratch = state;
     sfec::MemReader reader = [this](uint64_t address, uint8_t* data, size_t count) {
       shadow.read_block(address, count, data);
     };
@@ -422,6 +425,9 @@ void Env::run_jobs(std::vector<Job*> list, uint64_t timeout) {
       }
     }
     for (auto& ring : rings) ring->doorbell();
+    for (auto& [ring, list] : in_flight_)
+      for (Job* job : list)
+        if (job->rung_cycle == 0) job->rung_cycle = sim.cycle;
     service_all();
   }
 }
@@ -483,9 +489,37 @@ void Env::complete(int r, const Completion& completion) {
   if (on_complete) on_complete(job);
 }
 
+// STICKY FLAG ORDER
+// A combining job that overlaps neither the region nor the unsplit entry of the decision that
+// set the flag, and whose doorbell came before that job's completion record was issued, may
+// see the table with or without the flag. Only the harness knows both cycles, and it takes the
+// doorbell late and the completion early, so no job is let off that software could have ordered.
+bool Env::sticky_unordered(const Job& job) const {
+  if (sticky_setter_ < 0 || sticky_setter_ == job.id || !job.plan.valid || !job.plan.desc.harq_combine) return false;
+  if (job.expect_status == SFEC_STATUS_HARQ_DEP || job.fetch_error) return false;
+  const Job& setter = *jobs[sticky_setter_];
+  if (job.rung_cycle == 0 || setter.record_cycle == 0 || job.rung_cycle >= setter.record_cycle) return false;
+  return harq.sticky_unordered({job.harq_region.lo, job.harq_region.hi});
+}
+
 void Env::check_decode(Job& job, const Completion& completion) {
   auto raw = desc_bytes(job.desc);
-  claim_harq_writes(job);
+  uint32_t got_status = completion.words[0] >> 16 & 0xFF;
+
+  // The model's later state follows the result the design gave
+  job.sticky_unordered = sticky_unordered(job);
+  job.combined_unordered = job.sticky_unordered && got_status != SFEC_STATUS_HARQ_DEP;
+  sfec::HarqState unordered_state;
+  if (job.combined_unordered) unordered_state = harq.without_sticky();
+  sfec::HarqState& state = job.combined_unordered ? unordered_state : harq;
+  bool sticky_before = harq.sticky();
+  if (job.sticky_unordered)
+    sim.note("job %s is not ordered against the sticky flag set by job %s and completed with status %u", job.name.c_str(),
+             jobs[sticky_setter_]->name.c_str(), got_status);
+  if (job.sticky_unordered && !job.combined_unordered && monitor.harq_reads_by_job[job.id] != 0)
+    sim.fail("job %s completed HARQ_DEP after %llu HARQ reads", job.name.c_str(),
+             (unsigned long long)monitor.harq_reads_by_job[job.id]);
+  claim_harq_writes(job, state);
   // A region left unpoisoned must hold the new span, whatever else failed.
   const auto& errors = job.errors;
   if (job.plan.valid && job.plan.desc.harq_writeback && !errors.writeback_incomplete && !errors.llr_read &&
@@ -494,10 +528,14 @@ void Env::check_decode(Job& job, const Completion& completion) {
   sfec::MemReader reader = [this](uint64_t address, uint8_t* data, size_t count) {
     shadow.read_block(address, count, data);
   };
-  sfec::JobResult result = sfec::run_decode_job(raw.data(), job.index, reader, harq, job.errors);
+  sfec::JobResult result = sfec::run_decode_job(raw.data(), job.index, reader, state, job.errors);
+  if (job.combined_unordered) {
+    unordered_state.keep_sticky(harq);
+    harq = unordered_state;
+  }
+  if (!sticky_before && harq.sticky()) sticky_setter_ = job.id;
   int status = int(result.status);
   const char* name = job.name.c_str();
-  uint32_t got_status = completion.words[0] >> 16 & 0xFF;
 
   for (int w = 0; w < 16; w++) {
     uint32_t want;

@@ -25,7 +25,11 @@ struct Job {
   bool done = false;
   uint16_t index = 0;
   uint64_t post_cycle = 0;
+  uint64_t rung_cycle = 0;    // first check after the doorbell that covers it
+  uint64_t record_cycle = 0;  // completion record write issued
   uint64_t done_cycle = 0;
+  bool sticky_unordered = false;  // may combine or fail against the sticky flag
+  bool combined_unordered = false;
   sfec::JobErrors errors;
   bool fetch_error = false;
   sfec::JobPlan plan;
@@ -98,13 +102,15 @@ class Env {
   void compare(const Job& job, const Range& range, const char* what);
   int owner_of_error(const ErrorRule& rule, bool write, int id, uint64_t address, int beats);
   void completion_write(int id, uint64_t address, uint8_t resp, bool issue);
-  void claim_harq_writes(Job& job);
+  void claim_harq_writes(Job& job, const sfec::HarqState& state);
+  bool sticky_unordered(const Job& job) const;
 
   std::map<int, std::deque<Job*>> in_flight_;
   std::array<uint16_t, 4> cpl_issued_{};
   std::array<uint64_t, 4> halt_cycle_{};
   std::vector<std::pair<int, Range>> deferred_;
   uint64_t last_completion_ = 0;
+  int sticky_setter_ = -1;  // job whose decision set the model's sticky flag
   std::deque<WriteBurst> harq_log_;  // acknowledged ID 1 bursts no completed job has claimed
 };
 

@@ -154,13 +154,31 @@ void test_split_sticky(Env& env) {
   env.finish();
 }
 
-// The job named dep is posted right behind the clean TB that sets the sticky flag
+// The job named retx is rung right behind the clean TB that sets the sticky flag, so it may
+// combine or fail. The job named dep follows a sync and must fail, and the job named clear is
+// posted after HARQ_CTRL[0] and must combine.
 void test_sticky_order(Env& env) {
   start(env);
   mark_jobs(env);
-  env.run(env.sim.watchdog);
+  Job& retx = env.job("retx");
+  Job& clear = env.job("clear");
+
+  env.run_jobs(jobs_between(env, 0, clear.id), env.sim.watchdog);
   require_hit(env);
-  check_sticky(env, true, "at the end");
+  if (!retx.sticky_unordered)
+    env.sim.fail("job retx was rung at cycle %llu, not before the completion record of the job that set the sticky "
+                 "flag, or it overlaps that job's region; the test did not exercise the unordered check",
+                 (unsigned long long)retx.rung_cycle);
+  env.sim.note("job retx %s", retx.combined_unordered ? "combined" : "completed HARQ_DEP");
+  check_sticky(env, true, "before HARQ_CTRL[0]");
+
+  env.regs.write(SFEC_HARQ_CTRL, 1);
+  env.harq.clear();
+  check_sticky(env, false, "after HARQ_CTRL[0]");
+  env.run_jobs(jobs_between(env, clear.id, int(env.jobs.size())), env.sim.watchdog);
+  if (int(clear.record[0] >> 16 & 0xFF) == SFEC_STATUS_HARQ_DEP)
+    env.sim.fail("job clear completed HARQ_DEP after HARQ_CTRL[0]");
+  check_sticky(env, false, "at the end");
   env.finish();
 }
 

@@ -261,6 +261,7 @@ class AxiMonitor : public Agent {
   std::vector<int> read_ids{0, 1, 2};
   std::vector<int> write_ids{0, 1, 2};
   uint64_t harq_reads_checked = 0;
+  std::map<int, uint64_t> harq_reads_by_job;  // bursts that can belong to the job
   uint64_t harq_reads_while_writing = 0;
   bool harq_write_outstanding(const Range& range) const {
     for (auto& write : harq_writes_)
