@@ -74,9 +74,11 @@ ci:
 # SYNTHESIS AND LAYOUT (outside CI)
 # SFEC_TOP may name a unit, which is then synthesized alone with its interface ports
 # at the top. SFEC_LANES sets the engine width of sfec_top, sfec_ldctl and sfec_ldcore,
-# and only their build folders carry it.
+# and only their build folders carry it. SFEC_CORES sets the flow's thread count, and
+# fewer threads cut the memory that detailed routing takes.
 SFEC_TOP   ?= sfec_top
 SFEC_LANES ?= 384
+SFEC_CORES ?= $(shell nproc)
 LANE_UNITS  = sfec_top sfec_ldctl sfec_ldcore
 SYN_NAME    = $(SFEC_TOP)$(if $(filter $(SFEC_TOP),$(LANE_UNITS)),_$(SFEC_LANES))
 SYN_DIR     = $(abspath $(BUILD))/synth/$(SYN_NAME)
@@ -84,7 +86,7 @@ FLOW        = $(MAKE) -C $(SYN_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abs
               SFEC_ROOT=$(CURDIR) SFEC_TOP=$(SFEC_TOP) SFEC_NAME=$(SYN_NAME) \
               SFEC_FILES=$(SYN_DIR)/files.f \
               SFEC_PARAMS="$(if $(filter $(SFEC_TOP),$(LANE_UNITS)),Lanes $(SFEC_LANES))" \
-              NUM_CORES=$(shell nproc) WORK_HOME=$(SYN_DIR)
+              NUM_CORES=$(SFEC_CORES) WORK_HOME=$(SYN_DIR)
 
 .PHONY: synth pnr pnr-report
 $(SYN_DIR)/files.f: FORCE
