@@ -42,6 +42,8 @@ def corners(path):
         elif match := AREA_LINE.fullmatch(line):
             values["area"] = float(match[1])
         elif match := CORNER_LINE.fullmatch(line):
+            if (match[1], match[2]) in slacks:
+                raise ReportError(f"{path}:{number}: second {match[1]} {match[2]} line")
             slacks[(match[1], match[2])] = (float(match[3]), float(match[4]))
         else:
             raise ReportError(f"{path}:{number}: cannot parse '{line}'")
@@ -55,8 +57,14 @@ def unit_row(folder):
     name = FOLDER_NAME.fullmatch(folder.name)
     if name is None:
         raise ReportError(f"{folder}: not a unit folder")
-    values, slacks = corners(stage_file(folder, "reports", "6_corners.rpt"))
-    drc = int(metric(stage_file(folder, "logs", "5_2_route.json"), "detailedroute__route__drc_errors"))
+    report = stage_file(folder, "reports", "6_corners.rpt")
+    route = stage_file(folder, "logs", "5_2_route.json")
+    # A rerun that stopped early leaves the corner report of the run before it.
+    for stage in (route, stage_file(folder, "results", "6_final.odb")):
+        if stage.stat().st_mtime > report.stat().st_mtime:
+            raise ReportError(f"{report}: older than {stage.name}")
+    values, slacks = corners(report)
+    drc = int(metric(route, "detailedroute__route__drc_errors"))
     unrouted = values["unrouted"]
     row = [name[1], f"{name[2]} lanes" if name[2] else "whole", f"{values['cells']:,}",
            f"{values['macros']}", f"{values['area']:,.0f}",
