@@ -14,3 +14,13 @@ set_input_delay -max $input_max -clock clk $inputs
 set_input_delay -min $input_min -clock clk $inputs
 set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
+
+# MACRO HOLD MARGIN
+# Hold is checked with 30 ps more uncertainty at the macro clock pins. The flow repairs
+# hold on global-route parasitics, and detailed routing then took up to 20 ps from the
+# address and enable pins of the register files in sfec_host, whose clock pins are late.
+set macro_clocks [get_pins -of_objects [get_cells -hierarchical -filter "ref_name =~ fake*"] \
+  -filter "name =~ *clk"]
+if { [llength $macro_clocks] > 0 } {
+  set_clock_uncertainty -hold 80 $macro_clocks
+}
