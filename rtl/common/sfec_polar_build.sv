@@ -165,19 +165,14 @@ module sfec_polar_build
     end
   end
 
-  // Stage 3: rank, kind and the lightest row among the K most reliable
+  // Stage 3: rank and kind
   rank_t rank[Lanes];
-  logic [3:0] best_weight_q;
-  polar_index_t best_index_q;
-  logic best_valid_q;
-  logic [3:0] lane_weight[Lanes];
 
   always_comb begin
     rank_t running;
     running = count_q;
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       rank[lane] = running;
-      lane_weight[lane] = ones_count(candidate_index_q[lane]);
       running = running + rank_t'(candidate_q[lane]);
     end
   end
@@ -192,27 +187,74 @@ module sfec_polar_build
     end
   end
 
+  // The lightest-row search has its own stage after the ranks. BUILD_FIX reads its result two
+  // or more cycles after the last row is ranked, so the extra stage costs no cycle.
+  logic light_valid_q;
+  logic [Lanes-1:0] light_q;
+  logic [3:0] light_weight_q[Lanes];
+  logic [MaxLog2N-1:0] light_index_q[Lanes];
+
+  always_ff @(posedge clk) begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      light_q[lane] <= candidate_q[lane] && (rank[lane] < rank_t'(k_q));
+      light_weight_q[lane] <= ones_count(candidate_index_q[lane]);
+      light_index_q[lane] <= candidate_index_q[lane][MaxLog2N-1:0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      light_valid_q <= 1'b0;
+    end else begin
+      light_valid_q <= candidate_valid_q;
+    end
+  end
+
+  // Stage 4: lightest row among the K most reliable, the most reliable first on a tie
+  localparam int unsigned LaneLevels = $clog2(Lanes);
+
+  logic [3:0] best_weight_q;
+  logic [MaxLog2N-1:0] best_index_q;
+  logic best_valid_q;
+  logic node_valid[LaneLevels+1][Lanes];
+  logic [3:0] node_weight[LaneLevels+1][Lanes];
+  logic [MaxLog2N-1:0] node_index[LaneLevels+1][Lanes];
+
+  always_comb begin
+    for (int unsigned node = 0; node < Lanes; node++) begin
+      node_valid[0][node]  = light_q[node];
+      node_weight[0][node] = light_weight_q[node];
+      node_index[0][node]  = light_index_q[node];
+    end
+    for (int unsigned level = 1; level <= LaneLevels; level++) begin
+      for (int unsigned node = 0; node < Lanes; node++) begin
+        node_valid[level][node]  = 1'b0;
+        node_weight[level][node] = '0;
+        node_index[level][node]  = '0;
+        if (node < (Lanes >> level)) begin
+          if (node_valid[level-1][2*node+1] && (!node_valid[level-1][2*node] ||
+              (node_weight[level-1][2*node+1] < node_weight[level-1][2*node]))) begin
+            node_valid[level][node]  = 1'b1;
+            node_weight[level][node] = node_weight[level-1][2*node+1];
+            node_index[level][node]  = node_index[level-1][2*node+1];
+          end else begin
+            node_valid[level][node]  = node_valid[level-1][2*node];
+            node_weight[level][node] = node_weight[level-1][2*node];
+            node_index[level][node]  = node_index[level-1][2*node];
+          end
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (state_q == BUILD_MODE) begin
       best_valid_q <= 1'b0;
-    end else if (candidate_valid_q) begin
-      logic taken;
-      logic [3:0] weight;
-      polar_index_t index;
-      taken  = best_valid_q;
-      weight = best_weight_q;
-      index  = best_index_q;
-      for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        if (candidate_q[lane] && (rank[lane] < rank_t'(k_q))
-            && (!taken || (lane_weight[lane] < weight))) begin
-          taken  = 1'b1;
-          weight = lane_weight[lane];
-          index  = candidate_index_q[lane];
-        end
-      end
-      best_valid_q  <= taken;
-      best_weight_q <= weight;
-      best_index_q  <= index;
+    end else if (light_valid_q && node_valid[LaneLevels][0] &&
+                 (!best_valid_q || (node_weight[LaneLevels][0] < best_weight_q))) begin
+      best_valid_q  <= 1'b1;
+      best_weight_q <= node_weight[LaneLevels][0];
+      best_index_q  <= node_index[LaneLevels][0];
     end
   end
 
@@ -226,7 +268,7 @@ module sfec_polar_build
       end
     end else if (state_q == BUILD_FIX) begin
       if (weight_pc_q && best_valid_q) begin
-        kind_q[best_index_q[MaxLog2N-1:0]] <= POLAR_PC;
+        kind_q[best_index_q] <= POLAR_PC;
       end
     end else if (candidate_valid_q) begin
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
