@@ -37,6 +37,21 @@ report_checks -scenes WC -path_delay max -group_path_count 3 -endpoint_path_coun
 report_checks -scenes WC -path_delay max -from [all_registers -clock_pins] \
   -to [all_registers -data_pins] -group_path_count 3 -fields {fanout slew cap} -digits 1
 
+# HALF-CYCLE PATHS
+# Falling-edge registers leave half a cycle to the logic on each side of them.
+set fall_data [all_registers -fall_clock [get_clocks clk] -data_pins]
+if { [llength $fall_data] > 0 } {
+  set fall_clocks [all_registers -fall_clock [get_clocks clk] -clock_pins]
+  puts "falling-edge register data pins: [llength $fall_data]"
+  report_checks -scenes WC -path_delay max -to $fall_data -group_path_count 10 -format end -digits 1
+  report_checks -scenes WC -path_delay max -from $fall_clocks -group_path_count 10 -format end \
+    -digits 1
+  report_checks -scenes WC -path_delay max -to $fall_data -group_path_count 1 \
+    -fields {fanout slew cap} -digits 1
+  report_checks -scenes WC -path_delay max -from $fall_clocks -group_path_count 1 \
+    -fields {fanout slew cap} -digits 1
+}
+
 if { [sta::endpoint_violation_count max] > 0 } {
   puts "Error: setup violations at the slow corner"
   exit 1
