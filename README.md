@@ -135,6 +135,9 @@ buffer (interface specification, Global registers).
 | 200 single-block retransmissions at Z = 384 combining with write-back, each on its own process, same conditions | 4.0 Gb/s, 85% busy | 6.66 Gb/s (84,293 cycles), 97.8% and 97.8% | `make test-top-throughput-retx1` |
 | 25 combine-only TBs of eight blocks at Z = 384, same conditions | 4.0 Gb/s, 85% busy | 6.65 Gb/s (84,343 cycles), 97.7% and 97.7% | `make test-top-throughput-combine` |
 | 200 single-block retransmissions at Z = 96, packed four to a bank, same conditions | 85% busy | 74.3% and 74.2%, 4.40 Gb/s, 159 cycles a block (missed) | `make test-top-throughput-z96` |
+| All 32 DMA read slots held at the top level | 32 | 32 (host 4, LLR 8, HARQ 13, encode 1, polar decode 6 bursts) | `make test-top-dr1-all-slots` |
+| HARQ write-back decided in the cycle after an older overlapping entry is released, 40 offsets, job tags wrapping | no hang, model's results | passes (the design hung before the fix, design review H-4) | `make test-top-harq-tag-wrap` |
+| HARQ sticky flag: retransmission on another process rung before the setting job completed, then after a `sync`, then after `HARQ_CTRL[0]` | either result, then HARQ_DEP, then combining | combined (checked against the model without the flag), HARQ_DEP, combined | `make test-top-harq-sticky-order` |
 | HARQ unit, multi-block jobs at 200-cycle latencies | | 1,062 cycles a block for four 297-beat blocks, 371 for 113-beat blocks | `make test-harq` |
 | Rate recovery, BG1 Z = 384, E = 9,600 | | 325 cycles per block | `make test-ldrr` |
 | BLER 1e-2 gap of the bit-exact model to py3gpp's floating-point decoder, 8 iterations, BG1 R = 1/3, 1/2, 0.9 | 0.25 dB | −0.17, −0.07, +0.03 dB | `make bler` |
@@ -147,11 +150,13 @@ buffer (interface specification, Global registers).
 | Polar encode, DCI AL 1 and AL 16, doorbell to completion | | 93 and 96 cycles for one job, 72 and 73 per job back to back | `make test-top-enc-cycles` |
 | Line coverage of the design over every unit and top-level test | 90% | 95.6% (2,903 of 3,038 points), lowest unit common 81.9% | `make coverage-check` in `make ci` |
 | Branch coverage of the design over the same tests | 90% | 98.4% (2,080 of 2,114), lowest unit common 94.6% | `make coverage-check` in `make ci` |
-| Cover points of the test plan reached | all | 33 of 33, `c_dma_slots_exhausted` only in `test-dma` | `make coverage-check` in `make ci` |
+| Cover points of the test plan reached | all | 33 of 33 | `make coverage-check` in `make ci` |
 | Formal, host completion writes in ring order, once each, after OKAY, halt on a failed write, written within two ready cycles | proof | proved for traces of any length (k-induction) | `make formal-host_cpl` |
 | Formal, descriptor fetch order and data | proof | bounded, 16 cycles from reset | `make formal-host_fetch` |
 | Formal, DMA read data in request order per client, a ready client served within 5 cycles | proof | bounded, 14 cycles from reset | `make formal-dma_read` |
 | Formal, `sfec_fifo`, `sfec_skid`, `sfec_ram_fifo` | proof | proved (PDR) | `make formal-fifo` |
+| Formal, no HARQ read request over a write awaiting its response and no write over a read still returning, at the ports of `sfec_harq` with 2 tags, bases within 4 beats and 2 bursts per memory | proof | bounded, 12 cycles from reset | `make formal-harq` |
+| Formal, planted fault M33 unobservable (the pack register's reset value is never read) | proof | proved (k-induction) | `make formal-m33` |
 
 The LDPC BLER points of `make bler` use 1,400 frames per point on the py3gpp side,
 good to about ±0.05 dB. `make bler-precise` reruns BG2 R = 0.9 until each point next to
@@ -181,16 +186,18 @@ The table `dv/mutants/mutants.tsv` holds one-line faults drawn with `shuf` over
 the units, half in control logic. They are deliberate test bugs, applied one at a
 time to a copy of the tree, never to the product. CI runs every row against the test
 named in it, `make mutant-<id>` runs one and `make mutants` runs them all after clean
-reference runs. The rows with a top-level test share a compiler cache that
-`make mutants-cache` fills with one clean top-level build, so that each copy
-recompiles only the few files its fault changes.
+reference runs. In CI every model compiles through one compiler cache, and each copy
+builds with CI's own variables, so it recompiles only the files its fault changes.
+Outside CI, `make mutants-cache` fills the cache for the rows with a top-level test.
+A row with an equivalence proof (basis `eqy` or `sby` in `dv/mutants/waivers.tsv`)
+runs its proof instead of its test.
 
 | Rows | Unit | Test | Result |
 | --- | --- | --- | --- |
 | M01 to M30 | common, host, dma, tbcrc, ldrr, ldctl, ldcore | each unit's own | 26 caught, M05 and M06 proved equivalent by eqy, M18 and M30 waived as equivalent with the reasons in `dv/mutants/waivers.tsv` |
-| M31 to M34 | `sfec_harq` | `test-harq` | M31 and M34 caught, M32 proved equivalent by eqy, M33 survives (known issue) |
-| M35 to M42 | `sfec_ldenc`, encode side of `sfec_tbcrc` | `test-top-enc-bounds` | M35, M37 and M39 to M42 caught, M36 and M38 survive (known issue) |
-| M43 to M46 | `sfec_pfront` | `test-top-pdec-mix` | M43, M45 and M46 caught, M44 survives (known issue) |
+| M31 to M34 | `sfec_harq` | `test-harq` | M31 and M34 caught, M32 proved equivalent by eqy, M33 proved unobservable by SymbiYosys (`make formal-m33`) |
+| M35 to M42 | `sfec_ldenc`, encode side of `sfec_tbcrc` | `test-top-enc-bounds`, M36 `test-top-enc-cpl-hold` | M35 to M37 and M39 to M42 caught, M38 proved equivalent by eqy |
+| M43 to M46 | `sfec_pfront` | `test-top-pdec-mix` | all four caught, M44 by an assertion of `sfec_pfront_chk` |
 | M47 to M50 | `sfec_pscl` | `test-pscl` | all four caught |
 | M51 to M54 | `sfec_penc` | `test-top-penc-mix` | all four caught |
 
@@ -278,21 +285,21 @@ by a test, a probe or by reading the design.
   build gives 1.2 kB of C++ per cell and Icarus needs 11 kB of memory per cell, so the
   full top needs about 2 GB of C++ and about 19 GB for Icarus. `test-top-gate` runs
   the same test on the RTL in CI.
-- Planted faults M33 (`sfec_harq`), M36 and M38 (`sfec_ldenc`) and M44
-  (`sfec_pfront`) survive their tests and have neither a test nor a proof; their CI
-  targets are listed in `dv/known_failures.txt`. M33 changes the reset value of the
-  merge's pack register, which the first beat of every block clears, but a miter of
-  the two found no result in 20 minutes, and both argued waivers are used. An eqy run
-  on M38 was undecided after 15 minutes.
-- The HARQ interlock has no formal proof and is checked in simulation only
-  (`sfec_harq_chk`, `sfec_top_chk` and the harness). The descriptor fetch and DMA read
-  proofs are bounded at 16 and 14 cycles from reset, which reach neither a ring's
-  index wrap nor the reuse of a slot-order entry. PDR ran 20 to 30 minutes on each
-  without a result.
-- All 32 DMA read slots are never held at the top level, so the cover point
-  `c_dma_slots_exhausted` is reached only in `test-dma`. `test-top-dr1-all-slots`
-  fails with at most 19 read bursts outstanding, because the LLR and HARQ clients each
-  keep their bursts within their own 128- and 256-beat buffers.
+- The HARQ interlock proof (`make formal-harq`) is bounded at 12 cycles from reset,
+  with 2 tags, bases within 4 beats and 2 bursts per memory, and non-reset registers
+  starting at zero. It reaches one batch, read-ahead while a write is open, poisoning
+  and tag reuse, but not a full poison table or a batch closed by its count or room.
+  `sfec_harq_chk` checks the same properties in every test.
+- The descriptor fetch and DMA read proofs are bounded at 16 and 14 cycles from reset
+  and reach neither a ring's index wrap nor the reuse of a slot-order entry. PDR at
+  reduced sizes ran 15 minutes on each without a result, and k-induction fails
+  without strengthening invariants that tie the slot order to the wrapper's
+  scoreboard.
+- The M33 proof checks by machine that the pack register feeds only itself and the
+  pack data and is cleared before any pack beat; that `sfec_harq` takes the pack data
+  only with its valid is argued, not proved.
+- The M44 fault (a stray write into the codeword banks after reset, overwritten before
+  any read) is caught only by an assertion of `sfec_pfront_chk`, not at the ports.
 - The line figure of `common` (81.9%) is low because the constant functions that
   choose a macro in `sfec_ram_1p` and `sfec_ram_1r1w` run only at elaboration; they are
   counted as missed, not excluded. The tests listed as known failures write no
@@ -304,8 +311,11 @@ by a test, a probe or by reading the design.
   unit testbench (about 5 processor-minutes for each of its four planted faults and
   its own test), the top-level build with coverage and the 16 top-level planted
   faults (about 1.5 processor-minutes each with the shared compiler cache).
-- The early block command and the read-ahead across jobs changed `sfec_harq` after
-  its review and have not had a review of their own.
+- A combining job on another region, rung before a job that sets the HARQ sticky flag
+  has completed, may combine or fail with HARQ_DEP (interface specification, HARQ).
+  The harness's check that a HARQ_DEP job read no HARQ data credits each read burst
+  to every combining job whose region holds it, so it is exact only while no other
+  job reads an overlapping region at that time.
 - The harness bounds engine busy only by the cycles from the first LLR read to the
   last payload write of the timed jobs. The throughput runs never stall writes, so
   they do not tell the busy definition from the older one that counted output
@@ -337,6 +347,9 @@ by a test, a probe or by reading the design.
   the single output register behind its shared queue RAM.
 - The DMA-client rules are still written out in `sfec_host_chk`, `sfec_harq_chk` and
   `sfec_ldrr_chk` instead of the shared client checkers.
+- The Q buffer of `sfec_ldcore` has one falling-edge write-enable flop and one set of
+  address flops for all 54 of its tiles (969 ps slew before placement at 384 lanes),
+  unlike the check-node store's flops per 32-lane group.
 - The UCI BLER figures cover PC bits only up to N = 256, where codes with PC bits
   exist. The design review's polar case (R2-1) is checked against the model, not
   against the floating-point decoder.
