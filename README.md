@@ -209,23 +209,28 @@ synthesized alone with its interface ports at the top.
 
 | Unit | Cells | Area (um2) | Worst setup slack | Run |
 | --- | --- | --- | --- | --- |
-| `sfec_ldrr` | 110,358 | 29,082 | +954 ps | `make synth SFEC_TOP=sfec_ldrr` |
-| `sfec_harq` | 88,652 | 31,803 | +931 ps | `make synth SFEC_TOP=sfec_harq` |
+| `sfec_ldrr` | 110,502 | 29,098 | +814 ps | `make synth SFEC_TOP=sfec_ldrr` |
+| `sfec_harq` | 104,499 | 35,685 | +931 ps | `make synth SFEC_TOP=sfec_harq` |
 | `sfec_host` | 22,212 | 4,038 | +809 ps | `make synth SFEC_TOP=sfec_host` |
 | `sfec_tbcrc` | 80,570 | 13,092 | +1,129 ps | `make synth SFEC_TOP=sfec_tbcrc` |
 | encode side of `sfec_tbcrc` (`sfec_tbcrc_enc`) | 27,448 | 4,740 | +975 ps | `make synth SFEC_TOP=sfec_tbcrc_enc` |
 | `sfec_dma` | 57,075 | 16,825 | +633 ps after sizing | `make synth SFEC_TOP=sfec_dma` |
-| `sfec_ldctl`, 384 lanes | 92,456 | 14,485 | +802 ps | `make synth SFEC_TOP=sfec_ldctl` |
-| `sfec_ldcore`, 384 lanes | 624,683 | 164,081 | +358 ps | `make synth SFEC_TOP=sfec_ldcore` |
+| `sfec_ldctl`, 384 lanes | 89,957 | 14,291 | +802 ps | `make synth SFEC_TOP=sfec_ldctl` |
+| `sfec_ldcore`, 384 lanes | 638,140 | 167,644 | +856 ps | `make synth SFEC_TOP=sfec_ldcore` |
 | `sfec_ldenc` | 120,919 | 22,771 | +927 ps | `make synth SFEC_TOP=sfec_ldenc` |
 | `sfec_pfront` | 133,247 | 28,122 | +1,297 ps | `make synth SFEC_TOP=sfec_pfront` |
-| `sfec_penc` | 83,732 | 9,691 | +179 ps | `make synth SFEC_TOP=sfec_penc` |
+| `sfec_penc` | 84,913 | 9,922 | +760 ps | `make synth SFEC_TOP=sfec_penc` |
 | `sfec_pscl` | 634,321 | 84,056 | +512 ps | `make synth SFEC_TOP=sfec_pscl` |
 | `sfec_top`, 384 lanes, tree before this landing | 2,714,166 | 582,214 | −219.5 ps on the mapped netlist, before repair | `make synth` |
 
-The engine is the largest unit; its run took about an hour and 3.1 GB. The figures of
-`sfec_harq`, `sfec_ldrr`, `sfec_ldctl`, `sfec_ldcore` and `sfec_pscl` are from their RTL
-before the latest changes (see Known issues), the others from this tree.
+The engine's run took 33 minutes and 3.1 GB. The worst slack is taken after the
+electrical repair of `syn/timing.tcl`. For `sfec_harq`, `sfec_ldctl` and `sfec_ldrr`
+it is a path from or to a port, measured against the 0.9 ns port budget; their worst
+paths between registers have +1,195, +1,887 and +1,617 ps. In `sfec_ldcore` the paths
+into the falling-edge registers of the store and the Q buffer have at least +1,020 ps
+of their half cycle and the paths out of them at least +856 ps, which is the unit's
+worst. The `sfec_pscl` figure is from its RTL before three small list-decoder fixes
+(see Known issues), the others from this tree.
 
 ### Layout
 
@@ -266,20 +271,12 @@ by a test, a probe or by reading the design.
   (2,002 endpoints, worst −220 ps). `sfec_pscl` has no reduced configuration for
   layout, because its sizes are package constants. `make pnr-report` has been tried
   only on a mock report.
-- The check-node store and the Q buffer of `sfec_ldcore` register their macro inputs
-  on the falling clock edge beside the macros, with enable and address flops per
-  32-lane group, to give the write pins half a cycle of hold margin against the late
-  macro clock. The paths into those registers therefore have half a cycle, and their
-  timing at 384 lanes has not been measured: the `sfec_ldcore` figure in the synthesis
-  table is from the store before this change. The LLR bank write inputs are not
-  registered that way.
-- The synthesis figures of `sfec_harq`, `sfec_ldrr`, `sfec_ldctl`, `sfec_ldcore` and
-  `sfec_pscl` are from their RTL before the latest changes (the HARQ poison table,
-  early block command and read-ahead, the busy counters, the shared modulo-Z block,
-  the store registers, three small list-decoder fixes). The timing of the HARQ
-  decision and poison-table paths at 3.0 ns is not measured.
-- `sfec_penc` meets 3.0 ns by only +179 ps before placement, in the lightest-row search
-  of `sfec_polar_build` at 16 lanes.
+- The LLR bank write inputs of `sfec_ldcore` are not registered on the falling edge
+  beside the macros as the check-node store's and the Q buffer's are, and they fail
+  hold in the 32-lane layout (see the layout item).
+- The `sfec_pscl` synthesis figure is from its RTL before three small list-decoder
+  fixes. A rerun on this tree was stopped after 20 minutes in ABC on the LLR memory
+  block, for lack of time beside the full-size synthesis.
 - `make gate-test` and `make gate-reset` have not run on an `sfec_top` netlist. The
   reset check from X passed on the netlist of `sfec_host`. Measured there, a Verilator
   build gives 1.2 kB of C++ per cell and Icarus needs 11 kB of memory per cell, so the
