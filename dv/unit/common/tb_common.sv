@@ -381,38 +381,49 @@ module tb_common;
     if (rfifo_best_streak < 1000) fail("ram fifo does not stream one beat a cycle");
   endtask
 
-  // DIVIDER UNDER TEST
+  // DIVIDERS UNDER TEST
   localparam int unsigned NumWidth = 32;
   localparam int unsigned DenWidth = 20;
+  localparam int unsigned DividerCount = 3;
+  localparam int unsigned DividerStepBits[DividerCount] = '{1, 4, 3};
 
   logic                div_start;
-  logic                div_ready;
+  logic                div_ready       [DividerCount];
   logic [NumWidth-1:0] div_numerator;
   logic [DenWidth-1:0] div_denominator;
-  logic                div_done;
-  logic [NumWidth-1:0] div_quotient;
-  logic [DenWidth-1:0] div_remainder;
+  logic                div_done        [DividerCount];
+  logic [NumWidth-1:0] div_quotient    [DividerCount];
+  logic [DenWidth-1:0] div_remainder   [DividerCount];
 
-  sfec_divider #(
-      .NumWidth(NumWidth),
-      .DenWidth(DenWidth)
-  ) u_divider (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .start      (div_start),
-      .ready      (div_ready),
-      .numerator  (div_numerator),
-      .denominator(div_denominator),
-      .done       (div_done),
-      .quotient   (div_quotient),
-      .remainder  (div_remainder)
-  );
+  for (genvar unit = 0; unit < DividerCount; unit++) begin : g_divider
+    sfec_divider #(
+        .NumWidth(NumWidth),
+        .DenWidth(DenWidth),
+        .StepBits(DividerStepBits[unit])
+    ) u_divider (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .start      (div_start),
+        .ready      (div_ready[unit]),
+        .numerator  (div_numerator),
+        .denominator(div_denominator),
+        .done       (div_done[unit]),
+        .quotient   (div_quotient[unit]),
+        .remainder  (div_remainder[unit])
+    );
+  end
 
   task automatic test_divider();
     longint unsigned quotient;
     longint unsigned remainder;
+    int unsigned expected_cycles[DividerCount];
+    for (int unit = 0; unit < DividerCount; unit++) begin
+      expected_cycles[unit] = (NumWidth + DividerStepBits[unit] - 1) / DividerStepBits[unit];
+    end
     for (int trial = 0; trial < 3000; trial++) begin
       int cycles = 0;
+      int unsigned pending = DividerCount;
+      bit finished[DividerCount];
       case (trial % 6)
         0: div_numerator = $urandom();
         1: div_numerator = NumWidth'($urandom_range(0, 1000));
@@ -426,28 +437,41 @@ module tb_common;
         div_denominator = DenWidth'($urandom_range(1, (1 << $urandom_range(1, DenWidth)) - 1));
       endcase
       if (div_denominator == 0) div_denominator = 1;
-      while (!div_ready) tick();
+      for (int unit = 0; unit < DividerCount; unit++) begin
+        if (!div_ready[unit]) fail($sformatf("divider %0d not ready", unit));
+        finished[unit] = 0;
+      end
       div_start = 1;
       tick();
       div_start = 0;
-      while (!div_done) begin
+      ref_divide(longint'(div_numerator), longint'(div_denominator), quotient, remainder);
+      while (pending != 0) begin
         tick();
         cycles++;
         if (cycles > NumWidth + 2) begin
           fail("divider timeout");
           break;
         end
-      end
-      if (cycles != NumWidth) fail($sformatf("divider took %0d cycles", cycles));
-      ref_divide(longint'(div_numerator), longint'(div_denominator), quotient, remainder);
-      if (div_quotient != NumWidth'(quotient) || div_remainder != DenWidth'(remainder)) begin
-        fail($sformatf(
-             "divide %0d / %0d gave %0d rem %0d",
-             div_numerator,
-             div_denominator,
-             div_quotient,
-             div_remainder
-             ));
+        for (int unit = 0; unit < DividerCount; unit++) begin
+          if (div_done[unit] && !finished[unit]) begin
+            finished[unit] = 1;
+            pending--;
+            if (cycles != expected_cycles[unit]) begin
+              fail($sformatf("divider %0d took %0d cycles", unit, cycles));
+            end
+            if (div_quotient[unit] != NumWidth'(quotient) ||
+                div_remainder[unit] != DenWidth'(remainder)) begin
+              fail($sformatf(
+                   "divider %0d: %0d / %0d gave %0d rem %0d",
+                   unit,
+                   div_numerator,
+                   div_denominator,
+                   div_quotient[unit],
+                   div_remainder[unit]
+                   ));
+            end
+          end
+        end
       end
     end
   endtask
