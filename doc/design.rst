@@ -164,7 +164,8 @@ sfec_tbcrc
   when a TB-table entry is free, and works through the rules of the interface
   specification, sections Descriptor checks, Segmentation and rate matching, HARQ
   span and write-back, and Rows and decoding. Its divisions share one 24-bit
-  restoring divider, at most seven per TB of 24 cycles each. ``sfec_tbcrc_lift``
+  restoring divider with four quotient bits a cycle, at most seven per TB of six
+  cycles each. ``sfec_tbcrc_lift``
   finds Z by comparing K' with Kb times every lifting size at once.
 - Command emitter (``sfec_tbcrc_emit``). It walks the blocks of the planned TB, one
   command a cycle, stepping the LLR address by E and the HARQ address by the
@@ -883,7 +884,9 @@ Common blocks
 - ``sfec_fifo`` is a first-word fall-through FIFO of flops. ``sfec_ram_fifo`` keeps
   its entries in an ``sfec_ram_1r1w`` with a three-entry flop head, so it streams one
   entry a cycle. ``sfec_skid`` is a registered slice with a skid entry.
-- ``sfec_divider`` is a restoring divider, one quotient bit a cycle.
+- ``sfec_divider`` is a restoring divider. Its ``StepBits`` parameter sets how many
+  restoring steps are chained in one cycle (one in ``sfec_ldenc_load`` and
+  ``sfec_ldrr_setup``, four in the planner).
   ``sfec_shift_modulo`` reduces a circulant shift modulo Z by restoring subtraction,
   three quotient bits a stage over three stages, for the circulant generators of
   ``sfec_ldctl`` and ``sfec_ldenc``.

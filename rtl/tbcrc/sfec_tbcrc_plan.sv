@@ -28,6 +28,7 @@ module sfec_tbcrc_plan
   // CONSTANTS
   localparam int unsigned NumWidth = 24;
   localparam int unsigned DenWidth = 15;
+  localparam int unsigned DivStepBits = 4;
   localparam int unsigned ReachWidth = 26;
   localparam int unsigned RegionWidth = 17;
   localparam int unsigned StrideWidth = 9;
@@ -163,7 +164,8 @@ module sfec_tbcrc_plan
 
   sfec_divider #(
       .NumWidth(NumWidth),
-      .DenWidth(DenWidth)
+      .DenWidth(DenWidth),
+      .StepBits(DivStepBits)
   ) u_divider (
       .clk        (clk),
       .rst_n      (rst_n),
