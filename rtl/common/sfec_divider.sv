@@ -75,7 +75,8 @@ module sfec_divider #(
   // DATAPATH
   always_ff @(posedge clk) begin
     if (!busy_q && start) begin
-      quotient_q <= WorkWidth'(numerator);
+      quotient_q <= '0;
+      quotient_q[NumWidth-1:0] <= numerator;
       remainder_q <= '0;
       denominator_q <= denominator;
     end else if (busy_q) begin
