@@ -221,7 +221,7 @@ synthesized alone with its interface ports at the top.
 | `sfec_pfront` | 133,247 | 28,122 | +1,297 ps | `make synth SFEC_TOP=sfec_pfront` |
 | `sfec_penc` | 84,913 | 9,922 | +760 ps | `make synth SFEC_TOP=sfec_penc` |
 | `sfec_pscl` | 634,321 | 84,056 | +512 ps | `make synth SFEC_TOP=sfec_pscl` |
-| `sfec_top`, 384 lanes, tree before this landing | 2,714,166 | 582,214 | −219.5 ps on the mapped netlist, before repair | `make synth` |
+| `sfec_top`, 384 lanes, this tree before the last four RTL changes (see Known issues) | 2,737,853 | 597,093 | −219.5 ps on the mapped netlist, before repair, all but 3 ps of the −19,758 ps TNS on one net | `make synth` |
 
 The engine's run took 33 minutes and 3.1 GB. The worst slack is taken after the
 electrical repair of `syn/timing.tcl`. For `sfec_harq`, `sfec_ldctl` and `sfec_ldrr`
@@ -258,13 +258,15 @@ by a test, a probe or by reading the design.
   read-out, and the TB table is full because blocks back up behind it. A second
   output buffer or a faster drain is the likely remedy and has not been built.
 - The full-size `sfec_top` (384 lanes) has no timing figure after electrical repair.
-  `make synth` from the tree before this landing's changes mapped it to 2,714,166
-  cells and 582,214 um2 in 3 hours 38 minutes of Yosys with a peak of 11.8 GB. On the
-  mapped netlist, before the repair that sizes and buffers high-fanout nets, the worst
-  setup slack is −219.5 ps with −19,758 ps of total negative slack. The repair and
-  timing report were still running when this README was written, and the failing
-  paths have not been read. No reduced size of the top has been synthesized, because
-  `sfec_pscl` alone is 634,321 cells at any lane count.
+  `make synth` mapped it to 2,737,853 cells and 597,093 um2 in 3 hours 16 minutes of
+  Yosys with a peak of 11.9 GB, from this tree before four RTL changes (the HARQ
+  blocker mask, the planner's four-bit divisions, the polar build's search stage and
+  the sfec_pfront checker). On the mapped netlist, with wire-load models and an ideal
+  clock, the worst setup slack is −219.5 ps and the total −19,758 ps. Of that, −19,755
+  ps are the read-enable pins of the 90 path-memory tiles of `sfec_pscl`, all driven
+  by one two-input gate (6.2 ns slew), which the electrical repair buffers when the
+  unit is synthesized alone. The repair of the whole top did not finish within the
+  session, so the remaining paths after repair are not known.
 - No block has been laid out to the end. `make pnr SFEC_TOP=sfec_host` (22,212 cells,
   whole) reached detailed routing after clock-tree synthesis with worst hold +0.19 ps
   and setup +635 ps after global routing (worst of both corners), but it was stopped
