@@ -221,7 +221,7 @@ synthesized alone with its interface ports at the top.
 | `sfec_pfront` | 133,247 | 28,122 | +1,297 ps | `make synth SFEC_TOP=sfec_pfront` |
 | `sfec_penc` | 84,913 | 9,922 | +760 ps | `make synth SFEC_TOP=sfec_penc` |
 | `sfec_pscl` | 634,321 | 84,056 | +512 ps | `make synth SFEC_TOP=sfec_pscl` |
-| `sfec_top`, 384 lanes, this tree before the last four RTL changes (see Known issues) | 2,737,853 | 597,093 | −219.5 ps on the mapped netlist, before repair, all but 3 ps of the −19,758 ps TNS on one net | `make synth` |
+| `sfec_top`, 384 lanes, this tree before the last three RTL changes (see Known issues) | 2,737,853 | 597,093 | −219.5 ps on the mapped netlist, before repair, all but 3 ps of the −19,758 ps TNS on one net | `make synth` |
 
 The engine's run took 33 minutes and 3.1 GB. The worst slack is taken after the
 electrical repair of `syn/timing.tcl`. For `sfec_harq`, `sfec_ldctl` and `sfec_ldrr`
@@ -259,9 +259,9 @@ by a test, a probe or by reading the design.
   output buffer or a faster drain is the likely remedy and has not been built.
 - The full-size `sfec_top` (384 lanes) has no timing figure after electrical repair.
   `make synth` mapped it to 2,737,853 cells and 597,093 um2 in 3 hours 16 minutes of
-  Yosys with a peak of 11.9 GB, from this tree before four RTL changes (the HARQ
-  blocker mask, the planner's four-bit divisions, the polar build's search stage and
-  the sfec_pfront checker). On the mapped netlist, with wire-load models and an ideal
+  Yosys with a peak of 11.9 GB, from this tree before three RTL changes (the HARQ
+  blocker mask, the planner's four-bit divisions and the polar build's search
+  stage). On the mapped netlist, with wire-load models and an ideal
   clock, the worst setup slack is −219.5 ps and the total −19,758 ps. Of that, −19,755
   ps are the read-enable pins of the 90 path-memory tiles of `sfec_pscl`, all driven
   by one two-input gate (6.2 ns slew), which the electrical repair buffers when the
