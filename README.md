@@ -241,8 +241,13 @@ and BC corners (`syn/corners.tcl`). Units under 40,000 cells after synthesis are
 out whole (`sfec_host`, `sfec_tbcrc_enc`), `sfec_ldcore` and `sfec_ldctl` at a reduced
 lane count (`SFEC_LANES`), and the others need reduced configurations. `make
 pnr-report` prints the layout table from the flow's reports and fails on a missing
-report, an unparsed line or a layout that is not clean. No layout has reached the end
-yet, so there is no table (see Known issues).
+report, an unparsed line, a corner report older than the routed design or a layout
+that is not clean. Hold at the macro clock pins is checked with 80 ps of clock
+uncertainty, 50 ps elsewhere, because detailed routing took up to 20 ps of hold from
+the register-file pins of `sfec_host` after the flow had repaired hold on global-route
+parasitics. `SFEC_CORES` sets the flow's thread count; fewer threads cut the memory of
+detailed routing. No layout on the present constraints has reached the end, so
+`make pnr-report` prints no table yet (see Known issues).
 
 ## Known issues
 
@@ -267,15 +272,26 @@ by a test, a probe or by reading the design.
   by one two-input gate (6.2 ns slew), which the electrical repair buffers when the
   unit is synthesized alone. The repair of the whole top did not finish within the
   session, so the remaining paths after repair are not known.
-- No block has been laid out to the end. `make pnr SFEC_TOP=sfec_host` (22,212 cells,
-  whole) reached detailed routing after clock-tree synthesis with worst hold +0.19 ps
-  and setup +635 ps after global routing (worst of both corners), but it was stopped
-  for memory beside the full-size synthesis and has not finished. `make pnr
-  SFEC_TOP=sfec_ldcore SFEC_LANES=32` has not been run since the check-node store
-  change below; its last figure is the clock-tree hold miss at the store's write pins
-  (2,002 endpoints, worst −220 ps). `sfec_pscl` has no reduced configuration for
-  layout, because its sizes are package constants. `make pnr-report` has been tried
-  only on a mock report.
+- No block has been laid out to the end on the present constraints.
+  `make pnr SFEC_TOP=sfec_host` (whole, 28,190 cells with 9 macros, 4,498 um2 after
+  placement) routed every net with no DRC violation before the macro hold margin
+  above, with setup +657 and +929 ps and hold +49.9 and −19.9 ps (TNS −157.5 ps) at
+  WC and BC from `syn/corners.tcl`. With the margin, hold is met through global
+  routing (restarted from clock-tree synthesis on the placed design, not from
+  synthesis), but detailed routing, which needs about 9.5 GB, was stopped or killed
+  for memory three times beside the full-size synthesis.
+- `make pnr SFEC_TOP=sfec_ldcore SFEC_LANES=32` (46,007 cells, 30 macros) stops in
+  clock-tree synthesis after two attempts. The check-node store and the Q buffer now
+  meet hold, but the LLR bank write-data pins miss it by up to 228 ps at 807 endpoints:
+  the macro clock arrives about 176 ps after the driving flops. Hold repair fixes them
+  with 4,497 buffers, but 13 cannot be placed beside the bank macros, and grouping the
+  macro clock sinks left two clock buffers unplaced.
+- `make pnr SFEC_TOP=sfec_tbcrc_enc` (whole, 27,448 cells) reached global routing with
+  setup +811 ps and hold +0.26 ps and has not been detail-routed. `sfec_dma`,
+  `sfec_tbcrc`, `sfec_ldrr`, `sfec_harq`, `sfec_ldctl`, `sfec_ldenc`, `sfec_pfront`
+  and `sfec_penc` have not been laid out, and `sfec_pscl` has no reduced configuration
+  for layout, because its sizes are package constants used in types across eleven
+  files.
 - The LLR bank write inputs of `sfec_ldcore` are not registered on the falling edge
   beside the macros as the check-node store's and the Q buffer's are, and they fail
   hold in the 32-lane layout (see the layout item).
