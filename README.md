@@ -221,7 +221,7 @@ synthesized alone with its interface ports at the top.
 | `sfec_pfront` | 133,247 | 28,122 | +1,297 ps | `make synth SFEC_TOP=sfec_pfront` |
 | `sfec_penc` | 84,913 | 9,922 | +760 ps | `make synth SFEC_TOP=sfec_penc` |
 | `sfec_pscl` | 634,321 | 84,056 | +512 ps | `make synth SFEC_TOP=sfec_pscl` |
-| `sfec_top`, 384 lanes, this tree before the last three RTL changes (see Known issues) | 2,737,853 | 597,093 | −219.5 ps on the mapped netlist, before repair, all but 3 ps of the −19,758 ps TNS on one net | `make synth` |
+| `sfec_top`, 384 lanes, this tree before the last three RTL changes (see Known issues) | 2,737,853 | 597,093 | +108.3 ps | `make synth` |
 
 The engine's run took 33 minutes and 3.1 GB. The worst slack is taken after the
 electrical repair of `syn/timing.tcl`. For `sfec_harq`, `sfec_ldctl` and `sfec_ldrr`
@@ -262,16 +262,16 @@ by a test, a probe or by reading the design.
   output buffer of `sfec_ldctl` (22 columns, drained 64 bits a beat) before a
   read-out, and the TB table is full because blocks back up behind it. A second
   output buffer or a faster drain is the likely remedy and has not been built.
-- The full-size `sfec_top` (384 lanes) has no timing figure after electrical repair.
-  `make synth` mapped it to 2,737,853 cells and 597,093 um2 in 3 hours 16 minutes of
-  Yosys with a peak of 11.9 GB, from this tree before three RTL changes (the HARQ
-  blocker mask, the planner's four-bit divisions and the polar build's search
-  stage). On the mapped netlist, with wire-load models and an ideal
-  clock, the worst setup slack is −219.5 ps and the total −19,758 ps. Of that, −19,755
-  ps are the read-enable pins of the 90 path-memory tiles of `sfec_pscl`, all driven
-  by one two-input gate (6.2 ns slew), which the electrical repair buffers when the
-  unit is synthesized alone. The repair of the whole top did not finish within the
-  session, so the remaining paths after repair are not known.
+- The full-size `sfec_top` (384 lanes) was synthesized from this tree before three RTL
+  changes (the HARQ blocker mask, the planner's four-bit divisions and the polar
+  build's search stage). `make synth` took 3 hours 16 minutes of Yosys with a peak of
+  11.9 GB and about 20 minutes of timing. It meets 3.0 ns before placement with +108.3
+  ps after electrical repair and no violating endpoint. The 14 endpoints under +335 ps
+  are all in the lightest-row search of `sfec_polar_build` in `sfec_penc`, which the
+  third change moved into its own stage (+760 ps in the unit's own run); the next are
+  in `sfec_pscl`'s path ordering at +593 ps. Before the repair the worst slack is
+  −219.5 ps, all of it at the read enables of the 90 path-memory tiles of `sfec_pscl`,
+  driven by one gate.
 - No block has been laid out to the end on the present constraints.
   `make pnr SFEC_TOP=sfec_host` (whole, 28,190 cells with 9 macros, 4,498 um2 after
   placement) routed every net with no DRC violation before the macro hold margin
