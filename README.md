@@ -99,11 +99,12 @@ Tests and planted faults that fail today are listed with their reasons in
 build out of `build/`.
 
 `.ci/run` on a clean clone of this tree, under `taskset -c 0,1` with an empty home
-folder, took 59 minutes 50 seconds and 118 processor-minutes, with 160 targets passed,
-none failed and six known failures. Other jobs shared the 8-core machine during the
-run (a synthesis, a layout and a second CI run on the other cores, load average 9 to
-25), so the time is an upper bound for an idle two-core machine. The requirements aim
-at half an hour.
+folder, took 75 minutes 53 seconds, with 169 targets passed, none failed and one known
+failure; the targets took 133 processor-minutes after an 8-minute build of every
+model. This is over the 60-minute limit (see Known issues). Other jobs shared the
+8-core machine during the run: the full-size synthesis on one core with 11 GB, and
+until its 27th minute a layout, whose memory pushed the page cache out and twice
+brought the kernel to kill a process. The requirements aim at half an hour.
 
 Other targets, run by hand:
 
@@ -148,8 +149,8 @@ buffer (interface specification, Global registers).
 | LDPC encode, BG1 Z = 384, rate near 1/3, doorbell to completion | | 1,222 cycles for one block, 627 per block in a four-block TB | `make test-top-enc-cycles` |
 | The same at rate near 0.9 | | 618 cycles for one block, 292 per block in a four-block TB | `make test-top-enc-cycles` |
 | Polar encode, DCI AL 1 and AL 16, doorbell to completion | | 93 and 96 cycles for one job, 72 and 73 per job back to back | `make test-top-enc-cycles` |
-| Line coverage of the design over every unit and top-level test | 90% | 95.6% (2,903 of 3,038 points), lowest unit common 81.9% | `make coverage-check` in `make ci` |
-| Branch coverage of the design over the same tests | 90% | 98.4% (2,080 of 2,114), lowest unit common 94.6% | `make coverage-check` in `make ci` |
+| Line coverage of the design over every unit and top-level test | 90% | 95.6% (2,918 of 3,053 points), lowest unit common 83.1% | `make coverage-check` in `make ci` |
+| Branch coverage of the design over the same tests | 90% | 98.4% (2,085 of 2,118), lowest unit common 95.4% | `make coverage-check` in `make ci` |
 | Cover points of the test plan reached | all | 33 of 33 | `make coverage-check` in `make ci` |
 | Formal, host completion writes in ring order, once each, after OKAY, halt on a failed write, written within two ready cycles | proof | proved for traces of any length (k-induction) | `make formal-host_cpl` |
 | Formal, descriptor fetch order and data | proof | bounded, 16 cycles from reset | `make formal-host_fetch` |
@@ -318,17 +319,20 @@ by a test, a probe or by reading the design.
   only with its valid is argued, not proved.
 - The M44 fault (a stray write into the codeword banks after reset, overwritten before
   any read) is caught only by an assertion of `sfec_pfront_chk`, not at the ports.
-- The line figure of `common` (81.9%) is low because the constant functions that
+- The line figure of `common` (83.1%) is low because the constant functions that
   choose a macro in `sfec_ram_1p` and `sfec_ram_1r1w` run only at elaboration; they are
   counted as missed, not excluded. The tests listed as known failures write no
   coverage data.
 - The BG2 R = 0.9 gap of +0.247 ± 0.018 dB (`make bler-precise`) meets the 0.25 dB
   target on the point estimate, but 0.25 dB lies within one standard deviation.
-- CI takes about an hour on two cores (59 minutes 50 seconds measured), against the
-  requirements' aim of half an hour. The largest shares are the builds of the HARQ
-  unit testbench (about 5 processor-minutes for each of its four planted faults and
-  its own test), the top-level build with coverage and the 16 top-level planted
-  faults (about 1.5 processor-minutes each with the shared compiler cache).
+- CI took 75 minutes 53 seconds on two cores of a loaded machine, over the 60-minute
+  limit and far from the half hour the requirements aim at. The largest shares were
+  the first top-level planted fault (M35, 25 processor-minutes, because its copy
+  rebuilt the whole top instead of taking it from the shared compiler cache; the
+  cause is not found), `make elab` (9 processor-minutes and 14 minutes of wall time
+  under memory pressure), the HARQ unit testbench (8.5 processor-minutes) and the 20
+  top-level planted faults (68 processor-minutes in all). The run has not been
+  repeated on an idle machine.
 - A combining job on another region, rung before a job that sets the HARQ sticky flag
   has completed, may combine or fail with HARQ_DEP (interface specification, HARQ).
   The harness's check that a HARQ_DEP job read no HARQ data credits each read burst
