@@ -103,8 +103,8 @@ folder, took 75 minutes 53 seconds, with 169 targets passed, none failed and one
 failure; the targets took 133 processor-minutes after an 8-minute build of every
 model. This is over the 60-minute limit (see Known issues). Other jobs shared the
 8-core machine during the run: the full-size synthesis on one core with 11 GB, and
-until its 27th minute a layout, whose memory pushed the page cache out and twice
-brought the kernel to kill a process. The requirements aim at half an hour.
+until its 27th minute a layout, whose memory pushed the page cache out until the
+kernel killed it. The requirements aim at half an hour.
 
 Other targets, run by hand:
 
