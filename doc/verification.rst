@@ -1177,13 +1177,10 @@ What is not verified
 --------------------
 
 - Of the polar constant tables, only the entries are checked.
-- The descriptor fetch and the DMA read ordering are proved only to a bounded depth,
-  and the HARQ interlock has no formal proof (see Formal proofs). They are checked in
-  simulation by ``sfec_host_chk``, ``sfec_harq_chk``, ``sfec_dma_chk``,
-  ``sfec_top_chk`` and the harness.
-- Planted fault M33 in ``sfec_harq`` survives ``test-harq`` (M32 is proved equivalent
-  by eqy) without a test or a proof. Its CI target is listed in
-  ``dv/known_failures.txt``. A miter of M33 found no result in 20 minutes.
+- The descriptor fetch, the DMA read ordering and the HARQ interlock are proved only
+  to a bounded depth (see Formal proofs). They are checked in simulation by
+  ``sfec_host_chk``, ``sfec_harq_chk``, ``sfec_dma_chk``, ``sfec_top_chk`` and the
+  harness.
 - BLER curves run on the model outside CI.
 - The gate-level targets, ``make synth``, ``make pnr`` and ``make pnr-report`` run outside CI.
 - ``test-ldcore`` reports the engine's cycles per block without a bound. The
