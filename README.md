@@ -213,7 +213,7 @@ synthesized alone with its interface ports at the top.
 | `sfec_ldrr` | 110,502 | 29,098 | +814 ps | `make synth SFEC_TOP=sfec_ldrr` |
 | `sfec_harq` | 104,499 | 35,685 | +931 ps | `make synth SFEC_TOP=sfec_harq` |
 | `sfec_host` | 22,212 | 4,038 | +809 ps | `make synth SFEC_TOP=sfec_host` |
-| `sfec_tbcrc` | 80,570 | 13,092 | +1,129 ps | `make synth SFEC_TOP=sfec_tbcrc` |
+| `sfec_tbcrc` | 81,217 | 13,172 | +1,129 ps | `make synth SFEC_TOP=sfec_tbcrc` |
 | encode side of `sfec_tbcrc` (`sfec_tbcrc_enc`) | 27,448 | 4,740 | +975 ps | `make synth SFEC_TOP=sfec_tbcrc_enc` |
 | `sfec_dma` | 57,075 | 16,825 | +633 ps after sizing | `make synth SFEC_TOP=sfec_dma` |
 | `sfec_ldctl`, 384 lanes | 89,957 | 14,291 | +802 ps | `make synth SFEC_TOP=sfec_ldctl` |
