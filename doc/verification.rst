@@ -1043,6 +1043,8 @@ Test targets
        to their last payload write.
    * - ``test-top-throughput-z96``
      - the same with 200 single-block retransmissions at Z = 96, packed four to a bank
+   * - ``test-top-throughput-z192``
+     - the same with 200 single-block retransmissions at Z = 192, packed two to a bank
    * - ``test-top-throughput-combine``
      - 25 combine-only TBs of eight blocks at Z = 384 after an untimed first pass
    * - ``test-top-enc-basic``

@@ -364,6 +364,7 @@ const std::vector<Entry> kHarqTests = {
     {"harq-sticky-order", test_sticky_order, 1000000},
     {"throughput-retx1", test_retx_throughput, 1500000},
     {"throughput-z96", test_retx_throughput, 1500000},
+    {"throughput-z192", test_retx_throughput, 1500000},
     {"throughput-combine", test_retx_throughput, 1500000},
 };
 
