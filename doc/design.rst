@@ -432,12 +432,17 @@ The write path is counted from the cycle w of the write decision:
 - Check-node units (``sfec_ldcore_cnu``). A row record holds two 5-bit magnitudes,
   a 5-bit index and 19 signs per lane (34 bits).
 - Check-node store (``sfec_ldcore_store``). Each 32-lane group has its own RAM of 46
-  rows of 1,088 bits. Every input of a group's RAM is registered on the falling clock
-  edge next to its tiles, so a write lands at the same rising edge as without the
-  registers and the cycle counts above hold. The half cycle gives the write data hold
-  margin against the macro clock, which arrives later than the clock of the check-node
-  units. Enables and addresses have their own flops in every group. The Q buffer
-  registers its write inputs on the falling edge in the same way.
+  rows of 1,088 bits.
+- Q buffer. Each 32-lane group has its own RAM of 57 words (three layers of 19
+  circulants) of 288 bits.
+- Group RAMs (``sfec_ldcore_group_ram``). The banks, the check-node store and the Q
+  buffer are built of one RAM per 32-lane group, and every input of a group's RAM is
+  registered on the falling clock edge next to its tiles. A read or write still takes
+  place at the rising edge it had without the registers, so the cycle counts above
+  hold. The half cycle gives the macro pins hold margin against the macro clock, which
+  arrives later than the clock of the driving logic. Enables and addresses have their
+  own flops in every group, so no flop drives the tiles of more than one group. A bank
+  chooses between its load and engine writes before the registers.
 - Update (``sfec_ldcore_update``). Besides the new A, it forms per layer the
   parity of the new APP signs and whether any sign differs from the A that was read,
   per segment over the lanes below Z, and reports the verdict two cycles after the
@@ -939,8 +944,8 @@ table gives width in bits and depth in words at 384 lanes.
      - 24 (2 engines x 12 groups) x 1,088 x 46
      - fakeregfile_64x64, 17
    * - Q buffer (``sfec_ldcore``)
-     - 2 (one per engine) x 3,456 x 57
-     - fakeregfile_64x64, 54
+     - 24 (2 engines x 12 groups) x 288 x 57
+     - fakeregfile_64x64, 5
    * - polar LLR store (``sfec_pfront_fetch``)
      - 1 x 384 x 512, and one beat in flops
      - fakeram7_256x256, 4

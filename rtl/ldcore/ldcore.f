@@ -1,4 +1,5 @@
 rtl/ldcore/sfec_ldcore_shifter.sv
+rtl/ldcore/sfec_ldcore_group_ram.sv
 rtl/ldcore/sfec_ldcore_bank.sv
 rtl/ldcore/sfec_ldcore_store.sv
 rtl/ldcore/sfec_ldcore_cnu.sv

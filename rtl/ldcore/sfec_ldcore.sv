@@ -14,7 +14,9 @@ module sfec_ldcore
   localparam int unsigned QAddrWidth = $clog2(NumSlots * MaxDegree);
   localparam int unsigned RowAddrWidth = $clog2(MaxRows);
 
-  typedef q_entry_t [Lanes-1:0] q_vector_t;
+  localparam int unsigned QGroupBits = GroupLanes * unsigned'($bits(q_entry_t));
+
+  typedef q_entry_t [GroupLanes-1:0] q_group_t;
 
   typedef struct packed {
     logic                   readout;
@@ -49,6 +51,7 @@ module sfec_ldcore
         .Lanes(Lanes)
     ) u_bank (
         .clk         (clk),
+        .rst_n       (rst_n),
         .load_we     (eng.load_valid && (eng.load_bank == 1'(unsigned'(bank)))),
         .load_column (eng.load_column),
         .load_group  (eng.load_group),
@@ -199,40 +202,31 @@ module sfec_ldcore
 
   // Q BUFFER
   q_entry_t [Lanes-1:0] q_rdata;
-  logic [$bits(q_vector_t)-1:0] q_buffer_rdata;
-  logic q_buffer_we;
-  logic [QAddrWidth-1:0] q_buffer_waddr;
-  logic [$bits(q_vector_t)-1:0] q_buffer_wdata;
+  logic [QAddrWidth-1:0] q_raddr;
 
-  // The write inputs are registered on the falling edge for hold at the macros, as in the
-  // check-node store.
-  always_ff @(negedge clk) begin
-    if (!rst_n) begin
-      q_buffer_we <= 1'b0;
-    end else begin
-      q_buffer_we <= q_we;
-    end
+  assign q_raddr = QAddrWidth'(eng.wr_slot) * QAddrWidth'(MaxDegree) + QAddrWidth'(eng.wr_index);
+
+  for (genvar group = 0; group < Groups; group++) begin : g_q_group
+    localparam int unsigned First = unsigned'(group) * GroupLanes;
+
+    logic [QGroupBits-1:0] group_read_data;
+
+    sfec_ldcore_group_ram #(
+        .Width(QGroupBits),
+        .Depth(NumSlots * MaxDegree)
+    ) u_ram (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .write_enable (q_we),
+        .write_address(q_waddr),
+        .write_data   (QGroupBits'(q_wdata[First+:GroupLanes])),
+        .read_enable  (eng.wr_valid),
+        .read_address (q_raddr),
+        .read_data    (group_read_data)
+    );
+
+    assign q_rdata[First+:GroupLanes] = q_group_t'(group_read_data);
   end
-
-  always_ff @(negedge clk) begin
-    q_buffer_waddr <= q_waddr;
-    q_buffer_wdata <= $bits(q_vector_t)'(q_wdata);
-  end
-
-  sfec_ram_1r1w #(
-      .Width($bits(q_vector_t)),
-      .Depth(NumSlots * MaxDegree)
-  ) u_q_buffer (
-      .clk  (clk),
-      .we   (q_buffer_we),
-      .waddr(q_buffer_waddr),
-      .wdata(q_buffer_wdata),
-      .re   (eng.wr_valid),
-      .raddr(QAddrWidth'(eng.wr_slot) * QAddrWidth'(MaxDegree) + QAddrWidth'(eng.wr_index)),
-      .rdata(q_buffer_rdata)
-  );
-
-  assign q_rdata = q_vector_t'(q_buffer_rdata);
 
   // WRITE PIPELINE
   logic write_valid_1;

@@ -7,6 +7,7 @@ module sfec_ldcore_bank
     localparam int unsigned Groups = Lanes / GroupLanes
 ) (
     input  logic                         clk,
+    input  logic                         rst_n,
     // LOAD
     input  logic                         load_we,
     input  logic       [ColumnWidth-1:0] load_column,
@@ -30,11 +31,11 @@ module sfec_ldcore_bank
     localparam int unsigned First = unsigned'(group) * GroupLanes;
     localparam logic [GroupWidth-1:0] GroupIndex = GroupWidth'(unsigned'(group));
 
-    logic                   we;
-    logic [ColumnWidth-1:0] waddr;
-    logic [  GroupBits-1:0] wdata;
+    logic                   write_enable;
+    logic [ColumnWidth-1:0] write_address;
+    logic [  GroupBits-1:0] group_write_data;
     logic [  GroupBits-1:0] load_data;
-    logic [  GroupBits-1:0] rdata;
+    logic [  GroupBits-1:0] group_read_data;
 
     // Loads and engine writes never meet on one bank, so the load simply takes precedence.
     always_comb begin
@@ -47,30 +48,31 @@ module sfec_ldcore_bank
 
     always_comb begin
       if (load_we && (load_group == GroupIndex)) begin
-        we    = 1'b1;
-        waddr = load_column;
-        wdata = load_data;
+        write_enable     = 1'b1;
+        write_address    = load_column;
+        group_write_data = load_data;
       end else begin
-        we    = write_groups[group];
-        waddr = write_column;
-        wdata = GroupBits'(write_data[First+:GroupLanes]);
+        write_enable     = write_groups[group];
+        write_address    = write_column;
+        group_write_data = GroupBits'(write_data[First+:GroupLanes]);
       end
     end
 
-    sfec_ram_1r1w #(
+    sfec_ldcore_group_ram #(
         .Width(GroupBits),
         .Depth(MaxColumns)
     ) u_ram (
-        .clk  (clk),
-        .we   (we),
-        .waddr(waddr),
-        .wdata(wdata),
-        .re   (read_enable),
-        .raddr(read_column),
-        .rdata(rdata)
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .write_enable (write_enable),
+        .write_address(write_address),
+        .write_data   (group_write_data),
+        .read_enable  (read_enable),
+        .read_address (read_column),
+        .read_data    (group_read_data)
     );
 
-    assign read_data[First+:GroupLanes] = app_group_t'(rdata);
+    assign read_data[First+:GroupLanes] = app_group_t'(group_read_data);
   end
 
 endmodule
