@@ -466,8 +466,8 @@ ready, payload stable, valid known) come from ``sfec_chk_handshake``.
 The burst rules of a DMA client (4 KB, W after its AW with WLAST in place, no empty
 strobes, B only for an outstanding burst, read beats only against a request) come from
 ``sfec_dma_client_wr_chk`` and ``sfec_dma_client_rd_chk``, bound beside the unit's
-own checker into ``sfec_tbcrc``, ``sfec_tbcrc_enc``, ``sfec_ldenc``, ``sfec_pfront``
-and ``sfec_polar_writer``.
+own checker into ``sfec_host``, ``sfec_ldrr``, ``sfec_harq``, ``sfec_tbcrc``,
+``sfec_tbcrc_enc``, ``sfec_ldenc``, ``sfec_pfront`` and ``sfec_polar_writer``.
 The checkers of ``sfec_pfront``, ``sfec_penc`` and the encode side of ``sfec_tbcrc``
 take their completion order (every accepted descriptor completed once, in ring order)
 from ``sfec_chk_ring_order``.
@@ -483,7 +483,7 @@ from ``sfec_chk_ring_order``.
    * - ``sfec_host_chk``
      - register port quiet in reset, one response per request with OKAY or SLVERR and
        zero data on SLVERR, fetches only from enabled rings that are not halted, within
-       ``DESC_PROD``, the completion-slot rule, the ring end and 4 KB, queue credits in
+       ``DESC_PROD``, the completion-slot rule and the ring end, queue credits in
        balance, descriptors delivered in order, completions in order, ``CPL_PROD`` only
        after the record's B response and never past ``DESC_CONS``, the interrupt
        following its condition, one-beat completion writes inside their ring
@@ -501,16 +501,15 @@ from ``sfec_chk_ring_order``.
        payload write for a job already in error, 4 KB, W framing, no empty strobes,
        internal queue bounds
    * - ``sfec_ldrr_chk``
-     - command ranges, read bursts within 4 KB, read data never refused, beat credits,
+     - command ranges, read data never refused, beat credits,
        sop, eop, column and group order, no −32 on the output, zero lanes at or above Z
        and in columns 0 and 1, accumulation and read-out on different halves, internal
        queue bounds
    * - ``sfec_harq_chk``
      - read data always finding buffer room, read responses in order, HARQ reads never
-       overlapping an unacknowledged HARQ write, B only after a write, W framing, job
-       events only for open jobs, one HARQ_DONE per job after its last block and after
-       its last write response, a combining block starting only when its job's writes
-       are acknowledged
+       overlapping an unacknowledged HARQ write, job events only for open jobs, one
+       HARQ_DONE per job after its last block and after its last write response, a
+       combining block starting only when its job's writes are acknowledged
    * - ``sfec_ldctl_chk``
      - stream handshakes, loads only into a bank the load path owns, the engine taking
        only a full bank and decoding and releasing only its own, never two banks of an

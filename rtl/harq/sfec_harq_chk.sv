@@ -38,11 +38,10 @@ module sfec_harq_chk
     input logic                                            aw_ready,
     input beat_addr_t                                      aw_addr,
     input logic                        [BurstLenWidth-1:0] aw_len,
+    // Only the job field of the tag is checked
+    /* verilator lint_off UNUSEDSIGNAL */
     input dma_tag_t                                        aw_tag,
-    input logic                                            w_valid,
-    input logic                                            w_ready,
-    input beat_t                                           w_data,
-    input logic                                            w_last,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                                            b_valid,
     input dma_tag_t                                        b_tag,
     input logic                                            evt_valid,
@@ -75,36 +74,6 @@ module sfec_harq_chk
       .valid  (llr_out_valid),
       .ready  (llr_out_ready),
       .payload({llr_out_sop, llr_out_eop, llr_out_cmd, llr_out_column, llr_out_group, llr_out_llr})
-  );
-
-  sfec_chk_handshake #(
-      .Width(BeatAddrWidth + BurstLenWidth)
-  ) u_rd_req (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .valid  (rd_req_valid),
-      .ready  (rd_req_ready),
-      .payload({rd_req_addr, rd_req_len})
-  );
-
-  sfec_chk_handshake #(
-      .Width(BeatAddrWidth + BurstLenWidth + DmaTagWidth)
-  ) u_aw (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .valid  (aw_valid),
-      .ready  (aw_ready),
-      .payload({aw_addr, aw_len, aw_tag})
-  );
-
-  sfec_chk_handshake #(
-      .Width(DataWidth + 1)
-  ) u_w (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .valid  (w_valid),
-      .ready  (w_ready),
-      .payload({w_data, w_last})
   );
 
   a_read_buffer_room :
@@ -143,10 +112,6 @@ module sfec_harq_chk
           (SlotWidth + 1)'(rsp_fire && rd_rsp_last);
     end
   end
-
-  a_response_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_rsp_valid |-> (reads_q != '0))
-  else $error("HARQ read data without a request");
 
   a_response_last :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -245,10 +210,6 @@ module sfec_harq_chk
       !(aw_fire && !b_valid && (write_count_q == (SlotWidth + 1)'(MaxWrites))))
   else $error("more HARQ writes outstanding than the checker follows");
 
-  a_response_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> (write_count_q != '0))
-  else $error("HARQ write response without a write");
-
   // Tags carry the job in their low bits and zeros above
   job_tag_t b_job;
 
@@ -258,43 +219,6 @@ module sfec_harq_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       b_valid |-> (b_tag[DmaTagWidth-1:JobTagWidth] == '0))
   else $error("HARQ write response with a foreign tag");
-
-  // W BEATS PER BURST
-  logic [BurstLenWidth-1:0] burst_len_fifo[MaxWrites];
-  logic [      SlotWidth:0] w_burst_q;
-  logic [    SlotWidth-1:0] w_index_q;
-  logic [BurstLenWidth-1:0] w_beat_q;
-  logic                     w_fire;
-
-  assign w_fire = w_valid && w_ready;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      w_burst_q <= '0;
-      w_index_q <= '0;
-      w_beat_q  <= '0;
-    end else begin
-      if (aw_fire) begin
-        burst_len_fifo[write_tail_q] <= aw_len;
-      end
-      w_burst_q <= w_burst_q + (SlotWidth + 1)'(aw_fire) - (SlotWidth + 1)'(w_fire && w_last);
-      if (w_fire) begin
-        w_beat_q <= w_last ? '0 : w_beat_q + 1'b1;
-        if (w_last) begin
-          w_index_q <= w_index_q + 1'b1;
-        end
-      end
-    end
-  end
-
-  a_w_after_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) w_valid |-> (w_burst_q != '0))
-  else $error("HARQ W beat before its burst's AW");
-
-  a_w_last_place :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      w_fire |-> (w_last == (w_beat_q == burst_len_fifo[w_index_q])))
-  else $error("HARQ w_last does not end the burst");
 
   // JOB EVENTS
   logic     [NumJobs-1:0] job_open_q;
@@ -619,10 +543,6 @@ bind sfec_harq sfec_harq_chk u_harq_chk (
     .aw_addr          (harq_wr.aw_addr),
     .aw_len           (harq_wr.aw_len),
     .aw_tag           (harq_wr.aw_tag),
-    .w_valid          (harq_wr.w_valid),
-    .w_ready          (harq_wr.w_ready),
-    .w_data           (harq_wr.w_data),
-    .w_last           (harq_wr.w_last),
     .b_valid          (harq_wr.b_valid),
     .b_tag            (harq_wr.b_tag),
     .evt_valid        (evt.valid),
@@ -642,4 +562,31 @@ bind sfec_harq sfec_harq_chk u_harq_chk (
     .plan_eop         (plan.beat.eop),
     .entry_valid      (u_track.entry_valid_q),
     .blockers         (u_track.blockers_q)
+);
+
+bind sfec_harq sfec_dma_client_rd_chk u_harq_rd_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .req_valid(harq_rd.req_valid),
+    .req_ready(harq_rd.req_ready),
+    .req_addr (harq_rd.req_addr),
+    .req_len  (harq_rd.req_len),
+    .rsp_valid(harq_rd.rsp_valid),
+    .rsp_ready(harq_rd.rsp_ready)
+);
+
+bind sfec_harq sfec_dma_client_wr_chk u_harq_wr_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .aw_valid(harq_wr.aw_valid),
+    .aw_ready(harq_wr.aw_ready),
+    .aw_addr (harq_wr.aw_addr),
+    .aw_len  (harq_wr.aw_len),
+    .aw_tag  (harq_wr.aw_tag),
+    .w_valid (harq_wr.w_valid),
+    .w_ready (harq_wr.w_ready),
+    .w_data  (harq_wr.w_data),
+    .w_strb  (harq_wr.w_strb),
+    .w_last  (harq_wr.w_last),
+    .b_valid (harq_wr.b_valid)
 );

@@ -27,7 +27,6 @@ module sfec_host_chk
     input logic                                                      axil_rready,
     // DESCRIPTOR FETCH
     input logic                                                      req_valid,
-    input logic                                                      req_ready,
     input beat_addr_t                                                req_addr,
     input logic        [BurstLenWidth-1:0]                           req_len,
     input logic                                                      rsp_valid,
@@ -52,7 +51,10 @@ module sfec_host_chk
     input logic                                                      aw_ready,
     input beat_addr_t                                                aw_addr,
     input logic        [BurstLenWidth-1:0]                           aw_len,
+    // Only the ring and slot fields of the tag are checked
+    /* verilator lint_off UNUSEDSIGNAL */
     input dma_tag_t                                                  aw_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                                                      w_valid,
     input logic                                                      w_ready,
     input beat_t                                                     w_data,
@@ -202,22 +204,7 @@ module sfec_host_chk
       axil_rvalid && (axil_rresp == AXI_RESP_SLVERR) |-> (axil_rdata == '0))
   else $error("SLVERR read returns data");
 
-  // FETCH REQUESTS
-  sfec_chk_handshake #(
-      .Width(BeatAddrWidth + BurstLenWidth)
-  ) u_req_chk (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .valid  (req_valid),
-      .ready  (req_ready),
-      .payload({req_addr, req_len})
-  );
-
-  a_req_in_page :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      req_valid |-> (7'(req_addr[5:0]) + 7'(req_len)) < 7'd64)
-  else $error("fetch burst crosses a 4 KB boundary");
-
+  // FETCH RESPONSES
   a_rsp_always_taken :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> rsp_ready)
   else $error("fetch response stalled although its queue space was reserved");
@@ -396,40 +383,6 @@ module sfec_host_chk
   end
 
   // COMPLETION WRITES
-  count_t cpl_aw_open_q;
-  count_t cpl_b_open_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      cpl_aw_open_q <= '0;
-      cpl_b_open_q  <= '0;
-    end else begin
-      cpl_aw_open_q <= cpl_aw_open_q + count_t'(aw_valid && aw_ready)
-          - count_t'(w_valid && w_ready);
-      cpl_b_open_q <= cpl_b_open_q + count_t'(aw_valid && aw_ready) - count_t'(b_valid);
-    end
-  end
-
-  sfec_chk_handshake #(
-      .Width(BeatAddrWidth + BurstLenWidth + DmaTagWidth)
-  ) u_cpl_aw_chk (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .valid  (aw_valid),
-      .ready  (aw_ready),
-      .payload({aw_addr, aw_len, aw_tag})
-  );
-
-  sfec_chk_handshake #(
-      .Width(DataWidth + StrbWidth + 1)
-  ) u_cpl_w_chk (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .valid  (w_valid),
-      .ready  (w_ready),
-      .payload({w_data, w_strb, w_last})
-  );
-
   a_cpl_one_beat :
   assert property (@(posedge clk) disable iff (!rst_n) aw_valid |-> (aw_len == '0))
   else $error("completion write longer than one beat");
@@ -437,14 +390,6 @@ module sfec_host_chk
   a_cpl_full_beat :
   assert property (@(posedge clk) disable iff (!rst_n) w_valid |-> w_last && (w_strb == '1))
   else $error("completion data beat is not one full last beat");
-
-  a_cpl_w_after_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) w_valid |-> (cpl_aw_open_q != '0))
-  else $error("completion data beat before its address");
-
-  a_cpl_b_after_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> (cpl_b_open_q != '0))
-  else $error("completion write response without a write");
 
   a_cpl_address_in_ring :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -459,27 +404,28 @@ module sfec_host_chk
   // passes a slot only after that slot's write was acknowledged OKAY.
   localparam int unsigned Window = 1 << WindowLog2;
 
-  ring_index_t                      write_index;
-  ring_index_t                      write_slot;
+  ring_index_t                              write_index;
+  ring_index_t                              write_slot;
 
   // Only the index of the record is checked
   /* verilator lint_off UNUSEDSIGNAL */
-  cpl_record_t                      write_record;
+  cpl_record_t                              write_record;
   /* verilator lint_on UNUSEDSIGNAL */
-  ring_t                            aw_ring;
-  ring_t                            w_ring_q;
-  logic        [ WindowLog2-1:0]     aw_slot;
-  ring_index_t [   NumRings-1:0]     written_q;
-  logic        [   NumRings-1:0][Window-1:0] acked_q;
-  ring_index_t [   NumRings-1:0]     prod_before_q;
-  logic                             record_open_q;
-  logic        [            1:0]     record_wait_q;
-  logic                             record_take;
+  ring_t                                    aw_ring;
+  ring_t                                    w_ring_q;
+  logic        [WindowLog2-1:0]             aw_slot;
+  ring_index_t [  NumRings-1:0]             written_q;
+  logic        [  NumRings-1:0][Window-1:0] acked_q;
+  ring_index_t [  NumRings-1:0]             prod_before_q;
+  logic                                     record_open_q;
+  logic        [           1:0]             record_wait_q;
+  logic                                     record_take;
 
   assign write_record = w_data;
   assign write_index = write_record.desc_index;
-  assign write_slot = write_index
-      & (ring_index_t'(ring_size(ring_size_log2[aw_ring])) - ring_index_t'(1));
+  assign write_slot = write_index & (ring_index_t'(ring_size(
+      ring_size_log2[aw_ring]
+  )) - ring_index_t'(1));
   assign aw_ring = aw_tag[DmaTagWidth-1:TagRingLsb];
   assign aw_slot = aw_tag[WindowLog2-1:0];
 
@@ -548,7 +494,9 @@ module sfec_host_chk
     a_cpl_prod_after_okay :
     assert property (@(posedge clk) disable iff (!rst_n)
         !ring_clear[ring] && !acked_q[ring][cpl_prod[ring][WindowLog2-1:0]]
-        |=> cpl_prod[ring] == $past(cpl_prod[ring]))
+        |=> cpl_prod[ring] == $past(
+        cpl_prod[ring]
+    ))
     else $error("ring %0d CPL_PROD passed a record without an OKAY response", ring);
 
     a_cpl_halt_on_error :
@@ -587,7 +535,6 @@ bind sfec_host sfec_host_chk #(
     .axil_rvalid(axil.rvalid),
     .axil_rready(axil.rready),
     .req_valid(fetch_rd.req_valid),
-    .req_ready(fetch_rd.req_ready),
     .req_addr(fetch_rd.req_addr),
     .req_len(fetch_rd.req_len),
     .rsp_valid(fetch_rd.rsp_valid),
@@ -636,4 +583,31 @@ bind sfec_host sfec_host_chk #(
     .irq_enable(u_regs.irq_enable_q),
     .irq(irq),
     .poison_clear(status.poison_clear)
+);
+
+bind sfec_host sfec_dma_client_rd_chk u_fetch_rd_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .req_valid(fetch_rd.req_valid),
+    .req_ready(fetch_rd.req_ready),
+    .req_addr (fetch_rd.req_addr),
+    .req_len  (fetch_rd.req_len),
+    .rsp_valid(fetch_rd.rsp_valid),
+    .rsp_ready(fetch_rd.rsp_ready)
+);
+
+bind sfec_host sfec_dma_client_wr_chk u_cpl_wr_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .aw_valid(cpl_wr.aw_valid),
+    .aw_ready(cpl_wr.aw_ready),
+    .aw_addr (cpl_wr.aw_addr),
+    .aw_len  (cpl_wr.aw_len),
+    .aw_tag  (cpl_wr.aw_tag),
+    .w_valid (cpl_wr.w_valid),
+    .w_ready (cpl_wr.w_ready),
+    .w_data  (cpl_wr.w_data),
+    .w_strb  (cpl_wr.w_strb),
+    .w_last  (cpl_wr.w_last),
+    .b_valid (cpl_wr.b_valid)
 );

@@ -12,12 +12,8 @@ module sfec_ldrr_chk
     input logic    cb_ready,
     input cb_cmd_t cb_cmd,
 
-    input logic                           req_valid,
-    input logic                           req_ready,
-    input beat_addr_t                     req_addr,
-    input logic       [BurstLenWidth-1:0] req_len,
-    input logic                           rsp_valid,
-    input logic                           rsp_ready,
+    input logic rsp_valid,
+    input logic rsp_ready,
 
     input logic                         llr_valid,
     input logic                         llr_ready,
@@ -47,7 +43,6 @@ module sfec_ldrr_chk
     input logic out_output_ready
 );
 
-  localparam int unsigned PageBeats = 1 << (12 - BeatBytesLog2);
   localparam int unsigned BlockCountWidth = 16;
   localparam logic [LlrWidth-1:0] LlrOutOfRange = 6'b100000;
   localparam logic [ColumnWidth-1:0] PuncturedColumns = 2;
@@ -71,16 +66,6 @@ module sfec_ldrr_chk
       .valid  (cb_valid),
       .ready  (cb_ready),
       .payload(cb_cmd)
-  );
-
-  sfec_chk_handshake #(
-      .Width(BeatAddrWidth + BurstLenWidth)
-  ) u_request_chk (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .valid  (req_valid),
-      .ready  (req_ready),
-      .payload({req_addr, req_len})
   );
 
   sfec_chk_handshake #(
@@ -115,13 +100,7 @@ module sfec_ldrr_chk
   assert property (@(posedge clk) disable iff (!rst_n) cb_valid && !cb_cmd.skip |-> command_legal)
   else $error("block command outside the range rate recovery handles");
 
-  // READ REQUESTS
-  a_burst_in_page :
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> 32'(req_addr[$clog2(
-      PageBeats
-  )-1:0]) + 32'(req_len) < PageBeats)
-  else $error("read burst crosses a 4 KB boundary");
-
+  // READS
   a_response_taken :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> rsp_ready)
   else $error("read data refused");
@@ -272,10 +251,6 @@ bind sfec_ldrr sfec_ldrr_chk #(
     .cb_valid        (cb.valid),
     .cb_ready        (cb.ready),
     .cb_cmd          (cb.cmd),
-    .req_valid       (llr_rd.req_valid),
-    .req_ready       (llr_rd.req_ready),
-    .req_addr        (llr_rd.req_addr),
-    .req_len         (llr_rd.req_len),
     .rsp_valid       (llr_rd.rsp_valid),
     .rsp_ready       (llr_rd.rsp_ready),
     .llr_valid       (llr_out.valid),
@@ -301,4 +276,15 @@ bind sfec_ldrr sfec_ldrr_chk #(
     .divide_ready    (u_setup.divide_ready),
     .out_beat_pending(u_readout.r1_valid_q),
     .out_output_ready(u_readout.output_ready)
+);
+
+bind sfec_ldrr sfec_dma_client_rd_chk u_llr_rd_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .req_valid(llr_rd.req_valid),
+    .req_ready(llr_rd.req_ready),
+    .req_addr (llr_rd.req_addr),
+    .req_len  (llr_rd.req_len),
+    .rsp_valid(llr_rd.rsp_valid),
+    .rsp_ready(llr_rd.rsp_ready)
 );
