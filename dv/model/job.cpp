@@ -182,12 +182,9 @@ JobResult run_decode_job(const uint8_t desc[64], uint16_t index, const MemReader
   // not a skip.
   const bool damaged = errors.llr_read || errors.harq_read || errors.harq_write ||
                        (errors.writeback_incomplete && !harq_dep);
-  if (d.harq_writeback && damaged) {
-    harq.poison(region);
-    result.poisoned = true;
-  } else if (d.harq_writeback && !d.harq_combine) {
-    harq.release_covered(region);
-  }
+  result.poisoned = d.harq_writeback && damaged;
+  result.released = d.harq_writeback && !damaged && !d.harq_combine;
+  apply_decision(harq, result);
 
   // Result words
   uint32_t words[8] = {};
@@ -201,6 +198,16 @@ JobResult run_decode_job(const uint8_t desc[64], uint16_t index, const MemReader
   }
   result.record = completion_record(d.cookie, result.status, index, words);
   return result;
+}
+
+void apply_decision(HarqState& harq, const JobResult& result) {
+  const JobPlan& p = result.plan;
+  const Region region{p.desc.harq_addr, p.desc.harq_addr + 64ull * p.c * p.stride_beats};
+  if (result.poisoned) {
+    harq.poison(region);
+  } else if (result.released) {
+    harq.release_covered(region);
+  }
 }
 
 // MODEL

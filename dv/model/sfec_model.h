@@ -360,6 +360,7 @@ struct JobResult {
   uint32_t iter_max = 0;
   uint32_t iter_sum = 0;
   bool poisoned = false;  // this job poisoned its region
+  bool released = false;  // clean write-back without combining, removes what its region covers
 };
 
 std::array<uint8_t, 64> completion_record(uint16_t cookie, Status status, uint16_t index,
@@ -367,6 +368,10 @@ std::array<uint8_t, 64> completion_record(uint16_t cookie, Status status, uint16
 
 JobResult run_decode_job(const uint8_t desc[64], uint16_t index, const MemReader& memory,
                          HarqState& harq, const JobErrors& errors = {});
+
+// The job's poison decision alone, for a caller that takes the combining check against one
+// table and applies the decision to another (HARQ_CTRL[0] written while the job is in flight)
+void apply_decision(HarqState& harq, const JobResult& result);
 
 // Ring 2. Of the errors only llr_read and payload_write apply.
 struct PolarJobResult {
