@@ -333,8 +333,47 @@ is compared with the model run on the table without the flag when the design
 combined, and with the ring-order run when it did not. A job that combined has its
 HARQ reads, HARQ writes and payload checked against that run, and the flag is kept
 for the jobs that follow. A job that failed must have issued no HARQ read and left
-its payload and HARQ region unchanged. Every other job has exactly one expected
-result.
+its payload and HARQ region unchanged. Apart from this case and a clear written with
+jobs in flight (below), every job has exactly one expected result.
+
+``HARQ_CTRL[0]`` may be written while ring 0 jobs are in flight. The specification says
+what the clear does to the table, but not where it falls among the steps of those
+jobs, so ``Env`` places each step between bounds it sees at the ports:
+
+- The clear takes effect between the cycle the register write is presented and the
+  cycle its response is taken.
+- A job's combining check comes after its descriptor read and after the decisions of
+  the earlier write-back jobs on its region. It comes before the job's first HARQ
+  read, when no other job in flight could have issued that read, and otherwise before
+  its completion record.
+- A poison decision comes after the job's last HARQ write response and after the
+  decisions of the earlier write-back jobs on its region, and before its completion
+  record. When every beat of the write-back was acknowledged we take the decision to
+  follow the last response within 64 cycles.
+
+While such jobs are in flight the harness keeps two tables: the ring-order table as if
+there had been no clear, and the emptied table with only the decisions taken after the
+clear. A check wholly before the clear is run against the first and one wholly after
+it against the second. A check that is not ordered against the write may see either
+table. The design's status then decides which, and the record, payload and HARQ data
+are compared exactly against that run. A decision that is not ordered against the
+write fails the test when the two outcomes differ, since the test must keep them
+apart.
+
+HARQ reads are counted per beat. They all carry AXI ID 2, and the specification orders
+them neither across jobs nor inside the overlap of two regions, so a burst that lies in
+the stored span of several jobs in flight cannot be given to one of them. A combining
+job reads every beat of its stored span once. Whenever no ring 0 job is in flight,
+each beat must have been read exactly as often as the combining jobs completed since
+the last such moment needed it, or less often where one of them ended in AXI_ERROR,
+because a job in error skips its remaining reads. A HARQ_DEP job is also checked at its
+completion: no beat of its stored span may have been read more often than the
+combining jobs completed or still in flight that share the beat can account for. A
+read by a HARQ_DEP job therefore always shows up, at the latest as one read too many
+once the jobs around it have completed, but the harness names the job only when no
+other job in flight shares the beat. The check is not exact where a HARQ_DEP job
+shares beats with a combining job that ends in AXI_ERROR, because that job's skipped
+reads can hide the extra one.
 
 The memory profiles are:
 
@@ -1035,6 +1074,14 @@ Test targets
        HARQ_DEP and fails the test if its doorbell was not early enough. After a
        ``sync`` a retransmission on a third, unpoisoned process must be HARQ_DEP, and
        after ``HARQ_CTRL[0]`` the same process must combine
+   * - ``test-top-harq-clear-flight``
+     - ``HARQ_CTRL[0]`` written with jobs in flight, in three rounds: before the
+       combining jobs are fetched while a failing write-back on their process holds its
+       B response, while blocks decode, and while HARQ and payload B responses are held.
+       A poisoning taken after the clear stays, so the combining jobs behind it are
+       HARQ_DEP, one taken before it is removed, jobs on processes that were never
+       poisoned combine, and a job not ordered against the clear may combine or fail.
+       The test fails when a step it aims at one side of the clear falls on the other.
    * - ``test-top-throughput-retx1``
      - 200 single-block retransmissions at Z = 384, each on its own process,
        combining with write-back over values stored by an untimed first pass, at the

@@ -240,6 +240,7 @@ void AxiMemory::sample() {
     WriteBurst burst = std::move(write_queues_[b_id_].front());
     write_queues_[b_id_].pop_front();
     bvalid_ = false;
+    burst.done_cycle = sim_.cycle;
     if (burst.resp == 0) {
       for (int beat = 0; beat < burst.beats; beat++)
         for (int k = 0; k < 64; k++)

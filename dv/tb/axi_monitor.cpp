@@ -68,7 +68,6 @@ void AxiMonitor::check_harq_read(uint64_t address, uint32_t len, bool first, boo
     sim_.fail("HARQ read at 0x%010llx..0x%010llx lies in no combining job's HARQ region", (unsigned long long)read.lo,
               (unsigned long long)read.hi);
   if (first) {
-    for (auto& [owner, range] : readers) harq_reads_by_job[owner]++;
     harq_reads_checked++;
     if (!harq_writes_.empty()) harq_reads_while_writing++;
   }
@@ -126,6 +125,8 @@ void AxiMonitor::sample() {
   } else if (ar_.pending) {
     sim_.fail("ARVALID dropped before ARREADY");
   }
+  if (top->m_axi_arvalid && top->m_axi_arready && on_read)
+    on_read(int(top->m_axi_arid), top->m_axi_araddr, int(top->m_axi_arlen) + 1);
   if (top->m_axi_arvalid && !ar_.pending) ar_.since = sim_.cycle;
   ar_.pending = top->m_axi_arvalid && !top->m_axi_arready;
   ar_.address = top->m_axi_araddr;

@@ -59,6 +59,7 @@ Env::Env(int argc, char** argv, const std::string& test, uint64_t seed)
     sim.note("%s error injected on ID %d at 0x%010llx (%d beats), charged to job %s", write ? "write" : "read", id,
              (unsigned long long)address, beats, job.name.c_str());
   };
+  monitor.on_read = [this](int id, uint64_t address, int beats) { read_accepted(id, address, beats); };
   axi.on_write_issue = [this](int id, uint64_t address, int beats) {
     if (id == 0) completion_write(id, address, 0, true);
     encode_write_issued(*this, id, address, beats);
@@ -352,11 +353,217 @@ void Env::claim_harq_writes(Job& job, const sfec::HarqState& state) {
     }
     for (int beat = 0; beat < it->beats; beat++)
       *slot(it->address + 64ull * beat) = it->resp ? Job::BeatError : Job::BeatOkay;
+    job.last_harq_ack = std::max(job.last_harq_ack, it->done_cycle);
     it = harq_log_.erase(it);
   }
   for (auto& block : job.harq_beats)
     for (uint8_t state : block)
       if (state != Job::BeatOkay) job.errors.writeback_incomplete = true;
+}
+
+// DESCRIPTOR FETCHES AND HARQ READS
+// All HARQ reads share one AXI ID, and the specification fixes neither their order across
+// jobs nor which job's read comes first, so a burst in the stored span of several in-flight
+// jobs cannot be given to one of them. The reads are therefore counted per beat. A combining
+// job reads each beat of its stored span once, so once no ring 0 job is in flight every beat
+// must have been read exactly as often as the combining jobs that completed needed it.
+void Env::read_accepted(int id, uint64_t address, int beats) {
+  uint64_t end = address + 64ull * beats;
+  if (id == 0) {
+    for (auto& [r, list] : in_flight_) {
+      if (!rings[r]->desc_ring().overlaps(address, end)) continue;
+      for (Job* job : list) {
+        uint64_t slot = rings[r]->desc_slot(job->index);
+        if (job->fetch_cycle == 0 && slot >= address && slot < end) job->fetch_cycle = sim.cycle;
+      }
+    }
+    return;
+  }
+  if (id != 2) return;
+  std::vector<Job*> owners;
+  for (Job* job : in_flight_[0])
+    for (uint64_t beat = address; beat < end; beat += 64)
+      if (reads_beat(*job, beat)) {
+        owners.push_back(job);
+        break;
+      }
+  for (Job* job : owners) {
+    if (job->first_harq_read || job->harq_read_shared) continue;
+    if (owners.size() == 1)
+      job->first_harq_read = sim.cycle;
+    else
+      job->harq_read_shared = true;
+  }
+  for (uint64_t beat = address; beat < end; beat += 64) harq_reads_[beat]++;
+}
+
+bool Env::reads_beat(const Job& job, uint64_t beat) const {
+  if (job.fetch_error || !job.plan.valid || !job.plan.desc.harq_combine) return false;
+  if (beat < job.harq_region.lo || beat >= job.harq_region.hi) return false;
+  uint64_t count = ceil_div(job.plan.desc.harq_span * 6ull, 512);
+  return (beat - job.harq_region.lo) % (64ull * job.plan.stride_beats) < 64 * count;
+}
+
+std::vector<uint64_t> Env::stored_beats(const Job& job) const {
+  std::vector<uint64_t> beats;
+  if (!job.plan.valid || !job.plan.desc.harq_combine) return beats;
+  uint64_t stride = 64ull * job.plan.stride_beats;
+  uint64_t count = ceil_div(job.plan.desc.harq_span * 6ull, 512);
+  for (uint32_t r = 0; r < job.plan.c; r++)
+    for (uint64_t k = 0; k < count; k++) beats.push_back(job.plan.desc.harq_addr + stride * r + 64 * k);
+  return beats;
+}
+
+// A HARQ_DEP job is checked at its completion against every reader it could share a beat
+// with: the combining jobs already completed and those still in flight.
+void Env::tally_harq_reads(const Job& job, int status) {
+  if (!job.plan.valid || !job.plan.desc.harq_combine) return;
+  if (status == SFEC_STATUS_HARQ_DEP) {
+    for (uint64_t beat : stored_beats(job)) {
+      uint32_t readers = harq_expected_[beat];
+      for (Job* other : in_flight_[0]) readers += reads_beat(*other, beat);
+      if (harq_reads_[beat] > readers)
+        sim.fail("job %s completed HARQ_DEP, but its stored beat at 0x%010llx has been read %u times, and the "
+                 "other combining jobs completed or in flight account for %u",
+                 job.name.c_str(), (unsigned long long)beat, harq_reads_[beat], readers);
+    }
+    return;
+  }
+  for (uint64_t beat : stored_beats(job)) {
+    harq_expected_[beat]++;
+    if (status == SFEC_STATUS_AXI_ERROR) harq_inexact_.insert(beat);
+  }
+}
+
+void Env::settle_harq_reads() {
+  std::set<uint64_t> beats;
+  for (auto& [beat, count] : harq_reads_) beats.insert(beat);
+  for (auto& [beat, count] : harq_expected_) beats.insert(beat);
+  for (uint64_t beat : beats) {
+    uint32_t got = harq_reads_[beat], want = harq_expected_[beat];
+    if (got > want)
+      sim.fail("HARQ beat 0x%010llx was read %u times, but the combining jobs that completed needed it %u times",
+               (unsigned long long)beat, got, want);
+    if (got < want && !harq_inexact_.count(beat))
+      sim.fail("HARQ beat 0x%010llx was read %u times, but %u combining jobs without errors needed it",
+               (unsigned long long)beat, got, want);
+  }
+  harq_reads_.clear();
+  harq_expected_.clear();
+  harq_inexact_.clear();
+}
+
+// HARQ_CTRL[0] WITH JOBS IN FLIGHT
+// The clear takes effect somewhere between the register write being presented and its
+// response. A combining check lies after the job's descriptor read and after the decision of
+// every earlier write-back job on its region, and before its first HARQ read or, without one,
+// its completion record. A poison decision lies after the job's last HARQ write response and
+// the decisions of earlier write-back jobs on its region, and before the completion record.
+// When every beat of the write-back was acknowledged, the decision follows the last response
+// within kDecisionLag cycles.
+static constexpr uint64_t kDecisionLag = 64;
+
+void Env::clear_poison_table() {
+  if (clear_.active) sim.fail("HARQ_CTRL[0] written again before the jobs in flight at the last write completed");
+  if (harq.sticky() && !in_flight_[0].empty())
+    sim.fail("the harness does not follow a clear of the sticky flag with jobs in flight");
+  clear_.begin = sim.cycle;
+  regs.write(SFEC_HARQ_CTRL, 1);
+  clear_.end = sim.cycle;
+  sticky_setter_ = -1;
+  if (in_flight_[0].empty()) {
+    harq.clear();
+    return;
+  }
+  clear_.active = true;
+  clear_.jobs.clear();
+  for (Job* job : in_flight_[0]) clear_.jobs.insert(job->id);
+  clear_.after = sfec::HarqState();
+  sim.note("HARQ_CTRL[0] written in cycles %llu to %llu with %zu ring 0 jobs in flight",
+           (unsigned long long)clear_.begin, (unsigned long long)clear_.end, clear_.jobs.size());
+}
+
+sfec::HarqState* Env::clear_check_state(Job& job, uint32_t got_status) {
+  if (!job.plan.valid || !job.plan.desc.harq_combine) return &harq;
+  uint64_t lo = job.fetch_cycle;
+  for (int id : clear_.jobs) {
+    const Job& other = *jobs[id];
+    if (other.done && other.id != job.id && other.plan.valid && other.plan.desc.harq_writeback &&
+        other.harq_region.overlaps(job.harq_region.lo, job.harq_region.hi))
+      lo = std::max(lo, other.decision_lo);
+  }
+  uint64_t hi = job.first_harq_read ? job.first_harq_read : job.record_cycle;
+  const char* name = job.name.c_str();
+  if (hi != 0 && hi < clear_.begin) {
+    job.check_order = Job::ClearBefore;
+    sim.note("job %s: combining check by cycle %llu, before HARQ_CTRL[0]", name, (unsigned long long)hi);
+    return &harq;
+  }
+  if (lo > clear_.end) {
+    job.check_order = Job::ClearAfter;
+    sim.note("job %s: combining check from cycle %llu, after HARQ_CTRL[0]", name, (unsigned long long)lo);
+    return &clear_.after;
+  }
+  sfec::Region region{job.harq_region.lo, job.harq_region.hi};
+  job.check_order = Job::ClearUnordered;
+  bool before_blocks = harq.blocks_combine(region), after_blocks = clear_.after.blocks_combine(region);
+  sim.note("job %s: combining check between cycles %llu and %llu, not ordered against HARQ_CTRL[0]; the table "
+           "before it %s, the table after it %s, the design gave status %u",
+           name, (unsigned long long)lo, (unsigned long long)hi, before_blocks ? "blocks" : "allows",
+           after_blocks ? "blocks" : "allows", got_status);
+  if (before_blocks != after_blocks && (got_status == SFEC_STATUS_HARQ_DEP) == before_blocks) return &harq;
+  return &clear_.after;
+}
+
+void Env::clear_decision(Job& job, const sfec::JobResult& result) {
+  if (!job.plan.valid || !job.plan.desc.harq_writeback) return;
+  bool acknowledged = job.last_harq_ack != 0;
+  for (auto& block : job.harq_beats)
+    for (uint8_t state : block) acknowledged = acknowledged && state != Job::BeatNone;
+  uint64_t lo = job.last_harq_ack ? job.last_harq_ack : job.fetch_cycle;
+  uint64_t hi = acknowledged ? job.last_harq_ack + kDecisionLag : job.record_cycle;
+  for (auto& other : jobs)
+    if (other->done && other.get() != &job && other->ring == 0 && other->plan.valid &&
+        other->plan.desc.harq_writeback && other->harq_region.overlaps(job.harq_region.lo, job.harq_region.hi) &&
+        other->decision_hi != 0) {
+      lo = std::max(lo, other->decision_lo);
+      hi = std::max(hi, other->decision_hi);
+    }
+  if (job.record_cycle) hi = std::min(hi, job.record_cycle);
+  job.decision_lo = lo;
+  job.decision_hi = hi;
+  if (!clear_.active || !clear_.jobs.count(job.id)) return;
+
+  sfec::apply_decision(harq, result);
+  if (!result.poisoned && !result.released) return;
+  const char* name = job.name.c_str();
+  const char* kind = result.poisoned ? "poisoning" : "clean release";
+  if (lo > clear_.end) {
+    job.decision_order = Job::ClearAfter;
+    sfec::apply_decision(clear_.after, result);
+    sim.note("job %s: %s from cycle %llu, after HARQ_CTRL[0]", name, kind, (unsigned long long)lo);
+    return;
+  }
+  if (hi < clear_.begin) {
+    job.decision_order = Job::ClearBefore;
+    sim.note("job %s: %s by cycle %llu, before HARQ_CTRL[0], so the clear removes it", name, kind,
+             (unsigned long long)hi);
+    return;
+  }
+  job.decision_order = Job::ClearUnordered;
+  sfec::HarqState applied = clear_.after;
+  sfec::apply_decision(applied, result);
+  auto same = [](const sfec::HarqState& x, const sfec::HarqState& y) {
+    if (x.sticky() != y.sticky() || x.regions().size() != y.regions().size()) return false;
+    for (size_t i = 0; i < x.regions().size(); i++)
+      if (x.regions()[i].begin != y.regions()[i].begin || x.regions()[i].end != y.regions()[i].end) return false;
+    return true;
+  };
+  if (!same(applied, clear_.after))
+    sim.fail("job %s: its %s lies between cycles %llu and %llu and HARQ_CTRL[0] was written in cycles %llu to %llu; "
+             "the test must keep them apart",
+             name, kind, (unsigned long long)lo, (unsigned long long)hi, (unsigned long long)clear_.begin,
+             (unsigned long long)clear_.end);
 }
 
 // POSTING AND SERVICE
@@ -445,6 +652,18 @@ void Env::complete(int r, const Completion& completion) {
   Job& job = *in_flight_[r].front();
   in_flight_[r].pop_front();
   if (job.index != completion.index) sim.fail("ring %d completion order broken", r);
+  check_completion(r, job, completion);
+  if (r != 0) return;
+  if (clear_.active && clear_.jobs.erase(job.id) && clear_.jobs.empty()) {
+    harq = clear_.after;
+    clear_.active = false;
+    sim.note("every job in flight at HARQ_CTRL[0] has completed, %zu poisoned entries taken after it",
+             harq.regions().size());
+  }
+  if (in_flight_[0].empty()) settle_harq_reads();
+}
+
+void Env::check_completion(int r, Job& job, const Completion& completion) {
   job.record = completion.words;
   job.done = true;
   job.done_cycle = sim.cycle;
@@ -511,14 +730,14 @@ void Env::check_decode(Job& job, const Completion& completion) {
   job.combined_unordered = job.sticky_unordered && got_status != SFEC_STATUS_HARQ_DEP;
   sfec::HarqState unordered_state;
   if (job.combined_unordered) unordered_state = harq.without_sticky();
-  sfec::HarqState& state = job.combined_unordered ? unordered_state : harq;
+  bool in_clear = clear_.active && clear_.jobs.count(job.id);
+  sfec::HarqState clear_state;
+  if (in_clear) clear_state = *clear_check_state(job, got_status);
+  sfec::HarqState& state = in_clear ? clear_state : job.combined_unordered ? unordered_state : harq;
   bool sticky_before = harq.sticky();
   if (job.sticky_unordered)
     sim.note("job %s is not ordered against the sticky flag set by job %s and completed with status %u", job.name.c_str(),
              jobs[sticky_setter_]->name.c_str(), got_status);
-  if (job.sticky_unordered && !job.combined_unordered && monitor.harq_reads_by_job[job.id] != 0)
-    sim.fail("job %s completed HARQ_DEP after %llu HARQ reads", job.name.c_str(),
-             (unsigned long long)monitor.harq_reads_by_job[job.id]);
   claim_harq_writes(job, state);
   // A region left unpoisoned must hold the new span, whatever else failed.
   const auto& errors = job.errors;
@@ -529,6 +748,8 @@ void Env::check_decode(Job& job, const Completion& completion) {
     shadow.read_block(address, count, data);
   };
   sfec::JobResult result = sfec::run_decode_job(raw.data(), job.index, reader, state, job.errors);
+  clear_decision(job, result);
+  tally_harq_reads(job, int(got_status));
   if (job.combined_unordered) {
     unordered_state.keep_sticky(harq);
     harq = unordered_state;
@@ -627,6 +848,10 @@ void Env::abandon_in_flight() {
   }
   for (auto& job : jobs) job->errors = {};
   harq_log_.clear();
+  harq_reads_.clear();
+  harq_expected_.clear();
+  harq_inexact_.clear();
+  clear_ = PoisonClear();
   coded_writes.clear();
   cpl_issued_.fill(0);
   halted.fill(false);
@@ -635,6 +860,7 @@ void Env::abandon_in_flight() {
 void Env::finish() {
   for (auto& job : jobs)
     if (job->posted && !job->done) sim.fail("job %s never completed", job->name.c_str());
+  if (in_flight_[0].empty()) settle_harq_reads();
   drain(20000);
   sim.run(50);
   if (axi.outstanding()) sim.fail("memory transactions issued after every job completed");

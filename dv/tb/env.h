@@ -30,6 +30,16 @@ struct Job {
   uint64_t done_cycle = 0;
   bool sticky_unordered = false;  // may combine or fail against the sticky flag
   bool combined_unordered = false;
+  uint64_t fetch_cycle = 0;       // descriptor read accepted
+  uint64_t first_harq_read = 0;   // first HARQ read that no other in-flight job can own
+  bool harq_read_shared = false;  // its first HARQ read could belong to another job too
+  uint64_t last_harq_ack = 0;     // last B response of its HARQ write-back
+  uint64_t decision_lo = 0;       // bounds on when its poison decision took effect
+  uint64_t decision_hi = 0;
+  // Order of its combining check and its decision against a HARQ_CTRL[0] write in flight
+  enum ClearOrder : uint8_t { ClearNone, ClearBefore, ClearAfter, ClearUnordered };
+  ClearOrder check_order = ClearNone;
+  ClearOrder decision_order = ClearNone;
   sfec::JobErrors errors;
   bool fetch_error = false;
   sfec::JobPlan plan;
@@ -74,6 +84,12 @@ class Env {
   // Resets under traffic
   void abandon_in_flight();
 
+  // HARQ_CTRL[0], with or without ring 0 jobs in flight
+  void clear_poison_table();
+  bool clear_pending() const { return clear_.active; }
+  uint64_t clear_begin() const { return clear_.begin; }
+  uint64_t clear_end() const { return clear_.end; }
+
   Sim sim;
   Memory memory;  // what the design sees
   Memory shadow;  // what the model computes, in ring order
@@ -98,12 +114,20 @@ class Env {
   void grant(Job& job);
   void revoke(Job& job, bool keep_completion = false);
   void complete(int ring, const Completion& completion);
+  void check_completion(int ring, Job& job, const Completion& completion);
+  void settle_harq_reads();
   void check_decode(Job& job, const Completion& completion);
   void compare(const Job& job, const Range& range, const char* what);
   int owner_of_error(const ErrorRule& rule, bool write, int id, uint64_t address, int beats);
   void completion_write(int id, uint64_t address, uint8_t resp, bool issue);
   void claim_harq_writes(Job& job, const sfec::HarqState& state);
   bool sticky_unordered(const Job& job) const;
+  void read_accepted(int id, uint64_t address, int beats);
+  bool reads_beat(const Job& job, uint64_t beat) const;
+  std::vector<uint64_t> stored_beats(const Job& job) const;
+  void tally_harq_reads(const Job& job, int status);
+  sfec::HarqState* clear_check_state(Job& job, uint32_t got_status);
+  void clear_decision(Job& job, const sfec::JobResult& result);
 
   std::map<int, std::deque<Job*>> in_flight_;
   std::array<uint16_t, 4> cpl_issued_{};
@@ -112,6 +136,22 @@ class Env {
   uint64_t last_completion_ = 0;
   int sticky_setter_ = -1;  // job whose decision set the model's sticky flag
   std::deque<WriteBurst> harq_log_;  // acknowledged ID 1 bursts no completed job has claimed
+
+  // HARQ reads per beat, against the beats that completed combining jobs were to read
+  std::map<uint64_t, uint32_t> harq_reads_;
+  std::map<uint64_t, uint32_t> harq_expected_;
+  std::set<uint64_t> harq_inexact_;  // beats of jobs in error, which may skip reads
+
+  // A clear written while ring 0 jobs were in flight. The ring-order table (harq) goes on
+  // as if there were no clear, for checks taken before it. after holds the emptied table
+  // with the decisions taken after the clear, for checks taken after it.
+  struct PoisonClear {
+    bool active = false;
+    uint64_t begin = 0;  // register write presented
+    uint64_t end = 0;    // its response taken
+    std::set<int> jobs;  // ring 0 jobs in flight at the write
+    sfec::HarqState after;
+  } clear_;
 };
 
 // ENCODE RINGS (encode.cpp)

@@ -1,6 +1,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <cstdlib>
+#include <functional>
 
 #include "env.h"
 #include "sfec_regs.h"
@@ -277,6 +278,195 @@ void test_tag_wrap(Env& env) {
   env.finish();
 }
 
+// HARQ_CTRL[0] WITH JOBS IN FLIGHT
+// Every job's record, payload and HARQ data is checked by Env against the table its combining
+// check saw and the decisions taken after the clear. The test places the clear and requires
+// the order it aims at, so that each round's outcome is fixed where the specification fixes it.
+namespace clear_flight {
+
+constexpr uint64_t kRoundCycles = 400000;
+constexpr uint64_t kReleaseDelay = 300;
+
+Range out_range(Job& job) { return {job.key("out_addr"), job.key("out_addr") + job.key("tbs") / 8}; }
+
+int status(const Job& job) { return int(job.record[0] >> 16 & 0xFF); }
+
+void fail_harq_write(Env& env, Job& job) {
+  job.expect_status = SFEC_STATUS_AXI_ERROR;
+  add_error(env, true, 1, harq_range(job), job.id);
+}
+
+void post(Env& env, std::initializer_list<const char*> names) {
+  for (const char* name : names) env.post(env.job(name));
+  env.rings[0]->doorbell();
+}
+
+void step_until(Env& env, const std::function<bool()>& ready, const char* what) {
+  uint64_t limit = env.sim.cycle + kRoundCycles;
+  while (!ready()) {
+    if (env.sim.cycle > limit) env.sim.fail("%s did not happen within %llu cycles", what, (unsigned long long)kRoundCycles);
+    env.sim.step();
+  }
+}
+
+void wait_done(Env& env, std::initializer_list<const char*> names) {
+  uint64_t limit = env.sim.cycle + kRoundCycles;
+  auto pending = [&] {
+    for (const char* name : names)
+      if (!env.job(name).done) return true;
+    return false;
+  };
+  while (pending()) {
+    if (env.sim.cycle > limit) env.sim.fail("round jobs did not complete within %llu cycles", (unsigned long long)kRoundCycles);
+    env.service_all();
+  }
+}
+
+void run(Env& env, std::initializer_list<const char*> names) {
+  std::vector<Job*> list;
+  for (const char* name : names) list.push_back(&env.job(name));
+  env.run_jobs(list, kRoundCycles);
+}
+
+size_t hold(Env& env, Range range, int id, const uint64_t& release_at) {
+  BHold entry;
+  entry.range = range;
+  entry.id = id;
+  entry.release = [&env, &release_at] { return env.sim.cycle >= release_at; };
+  env.axi.b_holds.push_back(entry);
+  return env.axi.b_holds.size() - 1;
+}
+
+void require_held(Env& env, size_t index, const char* what) {
+  const BHold& entry = env.axi.b_holds[index];
+  if (entry.held == 0 || !entry.released || entry.release_cycle <= env.clear_end())
+    env.sim.fail("the B responses of %s were not held across the clear", what);
+}
+
+void require_order(Env& env, const Job& job, Job::ClearOrder check, Job::ClearOrder decision) {
+  static const char* kNames[] = {"none", "before the clear", "after the clear", "not ordered"};
+  if (check != Job::ClearNone && job.check_order != check)
+    env.sim.fail("job %s: combining check %s, the test aims at %s", job.name.c_str(), kNames[job.check_order],
+                 kNames[check]);
+  if (decision != Job::ClearNone && job.decision_order != decision)
+    env.sim.fail("job %s: poison decision %s, the test aims at %s", job.name.c_str(), kNames[job.decision_order],
+                 kNames[decision]);
+}
+
+void require_status(Env& env, const char* name, bool dependent) {
+  Job& job = env.job(name);
+  if ((status(job) == SFEC_STATUS_HARQ_DEP) != dependent)
+    env.sim.fail("job %s completed with status %d, the specification requires %s", name, status(job),
+                 dependent ? "HARQ_DEP" : "a combined decode");
+}
+
+}  // namespace clear_flight
+
+void test_clear_flight(Env& env) {
+  using namespace clear_flight;
+  start(env);
+  uint64_t never = ~0ull;
+  uint64_t release1 = never, release2 = never, release3 = never;
+
+  // Round 1: a failing write-back on P1 holds its B response across the clear, so its
+  // poisoning comes after it. j1 and l1 are posted after the clear.
+  run(env, {"p1", "q1", "s1"});
+  fail_harq_write(env, env.job("badp1"));
+  fail_harq_write(env, env.job("badq1"));
+  run(env, {"badp1", "badq1"});
+  Job& w1 = env.job("w1");
+  fail_harq_write(env, w1);
+  size_t hold1 = hold(env, harq_range(w1), 1, release1);
+  post(env, {"w1", "k1"});
+  step_until(env, [&] { return env.axi.b_holds[hold1].held > 0; }, "the write-back of job w1");
+  env.clear_poison_table();
+  release1 = env.clear_end() + kReleaseDelay;
+  run(env, {"j1", "l1"});
+  wait_done(env, {"w1", "k1"});
+  require_held(env, hold1, "job w1's write-back");
+  require_order(env, w1, Job::ClearNone, Job::ClearAfter);
+  require_status(env, "j1", true);
+  require_status(env, "l1", false);
+  require_status(env, "k1", false);
+
+  // Round 2: the clear comes once k2 has read all its LLRs, while j2 and k2 decode. w2, a
+  // failing write-back on Q2, is held until after the clear.
+  run(env, {"p2", "q2", "s2"});
+  fail_harq_write(env, env.job("badp2"));
+  run(env, {"badp2"});
+  Job& j2 = env.job("j2");
+  Job& k2 = env.job("k2");
+  Job& w2 = env.job("w2");
+  fail_harq_write(env, w2);
+  hold(env, harq_range(w2), 1, release2);
+  uint64_t k2_llr_end = k2.key("llr_addr") + k2.key("g"), k2_last_read = 0, k2_payload = 0;
+  env.axi.on_read_issue = [&](int id, uint64_t address, int beats) {
+    if (id == 1 && address < k2_llr_end && address + 64ull * beats >= k2_llr_end) k2_last_read = env.sim.cycle;
+  };
+  auto done_before = env.axi.on_write_done;
+  env.axi.on_write_done = [&, done_before](const WriteBurst& burst) {
+    if (burst.id == 2 && out_range(k2).overlaps(burst.address, burst.address + 64ull * burst.beats) && !k2_payload)
+      k2_payload = env.sim.cycle;
+    done_before(burst);
+  };
+  post(env, {"j2", "k2", "w2"});
+  step_until(env, [&] { return k2_last_read && env.sim.cycle >= k2_last_read + 200; }, "the last LLR read of job k2");
+  if (k2_payload || k2.done) env.sim.fail("job k2 wrote its payload before the clear; the round does not clear during decode");
+  env.clear_poison_table();
+  release2 = env.clear_end() + kReleaseDelay;
+  wait_done(env, {"j2", "k2", "w2"});
+  env.axi.on_read_issue = nullptr;
+  env.axi.on_write_done = done_before;
+  run(env, {"j2b", "j2c"});
+  require_order(env, w2, Job::ClearNone, Job::ClearAfter);
+  require_status(env, "k2", false);
+  require_status(env, "j2b", true);
+  require_status(env, "j2c", false);
+  env.sim.note("job j2 %s", status(j2) == SFEC_STATUS_HARQ_DEP ? "completed HARQ_DEP" : "combined");
+
+  // Round 3: x3 fails on Q3 and its HARQ write is answered before the clear, but its payload
+  // response is held across it. w3 fails on P3 with its HARQ response held across the clear,
+  // and k3 behind it must see that poisoning. m3 on Q3 may take either table.
+  run(env, {"p3", "q3"});
+  fail_harq_write(env, env.job("badp3"));
+  fail_harq_write(env, env.job("badq3"));
+  run(env, {"badp3", "badq3"});
+  Job& x3 = env.job("x3");
+  Job& w3 = env.job("w3");
+  fail_harq_write(env, x3);
+  size_t hold_x3 = hold(env, out_range(x3), 2, release3);
+  uint64_t x3_ack = 0;
+  env.axi.on_write_done = [&, done_before](const WriteBurst& burst) {
+    if (burst.id == 1 && harq_range(x3).overlaps(burst.address, burst.address + 64ull * burst.beats)) x3_ack = env.sim.cycle;
+    done_before(burst);
+  };
+  post(env, {"x3", "m3"});
+  step_until(env, [&] { return x3_ack && env.sim.cycle >= x3_ack + 300; }, "the HARQ write response of job x3");
+  fail_harq_write(env, w3);
+  size_t hold3 = hold(env, harq_range(w3), 1, release3);
+  post(env, {"w3", "k3"});
+  step_until(env, [&] { return env.axi.b_holds[hold3].held > 0; }, "the write-back of job w3");
+  if (x3.done) env.sim.fail("job x3 completed before the clear; its payload response was not held");
+  env.clear_poison_table();
+  release3 = env.clear_end() + kReleaseDelay;
+  wait_done(env, {"x3", "m3", "w3", "k3"});
+  require_held(env, hold_x3, "job x3's payload");
+  require_held(env, hold3, "job w3's write-back");
+  env.axi.on_write_done = done_before;
+  run(env, {"n3", "o3"});
+  require_order(env, x3, Job::ClearNone, Job::ClearBefore);
+  require_order(env, w3, Job::ClearNone, Job::ClearAfter);
+  require_order(env, env.job("k3"), Job::ClearAfter, Job::ClearNone);
+  require_status(env, "k3", true);
+  require_status(env, "n3", false);
+  require_status(env, "o3", true);
+  env.sim.note("job m3 %s", status(env.job("m3")) == SFEC_STATUS_HARQ_DEP ? "completed HARQ_DEP" : "combined");
+
+  require_hit(env);
+  check_sticky(env, false, "at the end");
+  env.finish();
+}
+
 // THROUGHPUT OF RETRANSMISSIONS
 // The first transmissions fill the soft buffers and are not timed. The counters are cleared
 // before the retransmissions are posted.
@@ -362,6 +552,7 @@ const std::vector<Entry> kHarqTests = {
     {"harq-table-random", test_table_random, 1500000},
     {"harq-tag-wrap", test_tag_wrap, 8000000},
     {"harq-sticky-order", test_sticky_order, 1000000},
+    {"harq-clear-flight", test_clear_flight, 2000000},
     {"throughput-retx1", test_retx_throughput, 1500000},
     {"throughput-z96", test_retx_throughput, 1500000},
     {"throughput-z192", test_retx_throughput, 1500000},

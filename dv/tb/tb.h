@@ -174,6 +174,7 @@ struct WriteBurst {
   uint64_t address = 0;
   int beats = 0;
   uint64_t ready_cycle = 0;
+  uint64_t done_cycle = 0;  // B response taken
   uint8_t resp = 0;
   std::vector<std::array<uint8_t, 64>> data;
   std::vector<uint64_t> strobe;
@@ -260,8 +261,8 @@ class AxiMonitor : public Agent {
   std::map<int, HarqRegion> harq_regions;
   std::vector<int> read_ids{0, 1, 2};
   std::vector<int> write_ids{0, 1, 2};
+  std::function<void(int id, uint64_t address, int beats)> on_read;  // AR accepted
   uint64_t harq_reads_checked = 0;
-  std::map<int, uint64_t> harq_reads_by_job;  // bursts that can belong to the job
   uint64_t harq_reads_while_writing = 0;
   bool harq_write_outstanding(const Range& range) const {
     for (auto& write : harq_writes_)

@@ -689,6 +689,138 @@ void test_throughput(Env& env) {
   }
 }
 
+// ENGINE BUSY UNDER WRITE BACKPRESSURE
+// The throughput run's 200 blocks with random W and B backpressure and three windows in
+// which WREADY stays low, so decoded blocks wait for room in the output buffer. In a window
+// the engines can count only the decode and read-out of blocks already inside the block:
+// those with an LLR read issued before the window ends and a payload not yet acknowledged
+// when it began. Each such block adds at most the run's mean busy cycles per block, since
+// the 200 blocks are alike and their decode does not depend on memory timing.
+void test_throughput_stall(Env& env) {
+  start(env, 5);
+  env.set_memory_throughput();
+  env.axi.config.write_latency_max = 200;
+  env.axi.config.wready = 0.5;
+  env.axi.config.bvalid = 0.5;
+  env.use_irq = false;
+  static constexpr uint64_t kWindowCycles = 12000;
+  static constexpr int kWindowStarts[] = {40, 100, 160};  // blocks out before each window
+
+  // Block r of job j: LLRs at llr_addr + r E, payload bytes from r (K' - 24) / 8
+  struct Block {
+    Range llr, out;
+    uint64_t first_read = 0;
+    uint64_t bytes_left = 0;
+    uint64_t out_cycle = 0;
+  };
+  std::vector<Block> blocks;
+  for (auto& job : env.jobs) {
+    uint64_t c = job->key("c"), e = job->key("g") / c, tb_bytes = job->key("tbs") / 8;
+    uint64_t per_block = (job->key("tbs") + 24) / c;
+    for (uint64_t r = 0; r < c; r++) {
+      Block block;
+      block.llr = {job->key("llr_addr") + r * e, job->key("llr_addr") + (r + 1) * e};
+      uint64_t lo = r * per_block / 8, hi = std::min(tb_bytes, (r + 1) * per_block / 8);
+      block.out = {job->key("out_addr") + lo, job->key("out_addr") + hi};
+      block.bytes_left = hi - lo;
+      blocks.push_back(block);
+    }
+  }
+  uint64_t first_llr = 0, last_payload = 0;
+  int blocks_out = 0;
+  env.axi.on_read_issue = [&](int id, uint64_t address, int beats) {
+    if (id != 1) return;
+    if (!first_llr) first_llr = env.sim.cycle;
+    for (auto& block : blocks)
+      if (!block.first_read && block.llr.overlaps(address, address + 64ull * beats)) block.first_read = env.sim.cycle;
+  };
+  auto done_before = env.axi.on_write_done;
+  env.axi.on_write_done = [&, done_before](const WriteBurst& burst) {
+    done_before(burst);
+    if (burst.id != 2 || burst.resp) return;
+    last_payload = env.sim.cycle;
+    for (auto& block : blocks) {
+      if (!block.bytes_left || !block.out.overlaps(burst.address, burst.address + 64ull * burst.beats)) continue;
+      for (int beat = 0; beat < burst.beats; beat++)
+        for (int k = 0; k < 64; k++) {
+          uint64_t address = burst.address + 64ull * beat + k;
+          if ((burst.strobe[beat] >> k & 1) && address >= block.out.lo && address < block.out.hi) block.bytes_left--;
+        }
+      if (!block.bytes_left) {
+        block.out_cycle = env.sim.cycle;
+        blocks_out++;
+      }
+    }
+  };
+
+  struct Window {
+    uint64_t begin = 0, end = 0;
+    uint32_t busy0 = 0, busy1 = 0, delta0 = 0, delta1 = 0;
+    int inside = 0;
+  };
+  std::vector<Window> windows;
+  env.regs.write(SFEC_PERF_CTRL, 1);
+  std::vector<Job*> list = all_jobs(env);
+  for (Job* job : list) env.post(*job);
+  env.rings[0]->doorbell();
+  uint64_t limit = env.sim.cycle + env.sim.watchdog;
+  auto all_done = [&] { return std::all_of(list.begin(), list.end(), [](Job* job) { return job->done; }); };
+  while (!all_done()) {
+    if (env.sim.cycle > limit) env.sim.fail("jobs did not complete within %llu cycles", (unsigned long long)env.sim.watchdog);
+    if (windows.size() < std::size(kWindowStarts) && blocks_out >= kWindowStarts[windows.size()]) {
+      Window window;
+      window.busy0 = env.regs.read(SFEC_ENGINE0_BUSY);
+      window.busy1 = env.regs.read(SFEC_ENGINE1_BUSY);
+      window.begin = env.sim.cycle;
+      double wready = env.axi.config.wready;
+      env.axi.config.wready = 0.0;
+      env.sim.run(kWindowCycles);
+      window.delta0 = env.regs.read(SFEC_ENGINE0_BUSY) - window.busy0;
+      window.delta1 = env.regs.read(SFEC_ENGINE1_BUSY) - window.busy1;
+      window.end = env.sim.cycle;
+      env.axi.config.wready = wready;
+      for (auto& block : blocks)
+        window.inside += block.first_read && block.first_read < window.end &&
+                         !(block.out_cycle && block.out_cycle < window.begin);
+      windows.push_back(window);
+    }
+    env.service_all();
+  }
+  uint32_t cycles = env.regs.read(SFEC_CYCLE_COUNT);
+  uint32_t busy0 = env.regs.read(SFEC_ENGINE0_BUSY);
+  uint32_t busy1 = env.regs.read(SFEC_ENGINE1_BUSY);
+  uint32_t decoded = env.regs.read(SFEC_BLOCKS_DECODED);
+  env.axi.on_read_issue = nullptr;
+  env.axi.on_write_done = done_before;
+  const char* name = env.sim.test_name.c_str();
+  if (decoded != blocks.size()) env.sim.fail("BLOCKS_DECODED is %u after %zu blocks", decoded, blocks.size());
+  if (windows.size() != std::size(kWindowStarts)) env.sim.fail("only %zu of the stall windows were opened", windows.size());
+
+  double per_block = double(busy0 + busy1) / blocks.size();
+  printf("%s %zu blocks, %u cycles, %.3f Gb/s, engine 0 busy %.1f%%, engine 1 busy %.1f%%, %.0f busy cycles per block\n",
+         name, blocks.size(), cycles, 8424.0 * blocks.size() * 333e6 / cycles / 1e9, 100.0 * busy0 / cycles,
+         100.0 * busy1 / cycles, per_block);
+  if (first_llr == 0 || last_payload < first_llr) env.sim.fail("no LLR read or payload write in the run");
+  if (busy0 > last_payload - first_llr || busy1 > last_payload - first_llr)
+    env.sim.fail("an engine counts more busy cycles than the %llu from the first LLR read to the last payload write",
+                 (unsigned long long)(last_payload - first_llr));
+  for (size_t w = 0; w < windows.size(); w++) {
+    const Window& window = windows[w];
+    uint64_t length = window.end - window.begin;
+    double bound = window.inside * per_block;
+    printf("%s window %zu: WREADY low for %llu cycles, %d blocks inside, engine 0 +%u, engine 1 +%u, bound %.0f for "
+           "both\n",
+           name, w, (unsigned long long)length, window.inside, window.delta0, window.delta1, bound);
+    if (window.delta0 > length + 8 || window.delta1 > length + 8)
+      env.sim.fail("window %zu: an engine counts more busy cycles than the window has", w);
+    if (window.delta0 + window.delta1 > bound)
+      env.sim.fail("window %zu: the engines count %u busy cycles while WREADY was low, more than the %.0f that the %d "
+                   "blocks inside can take at %.0f cycles each",
+                   w, window.delta0 + window.delta1, bound, window.inside, per_block);
+  }
+  env.finish();
+}
+
 // Retransmissions of the throughput run's blocks. The RV0 pass fills the soft buffers and is
 // not timed. The counters are cleared before the RV2 pass is posted.
 void test_throughput_retx(Env& env) {
@@ -760,6 +892,7 @@ const std::vector<Entry> kTests = {
     {"mix-errors", test_mix_errors, 3000000},
     {"throughput", test_throughput, 1500000},
     {"throughput-retx", test_throughput_retx, 3000000},
+    {"throughput-stall", test_throughput_stall, 1500000},
     {"dr1-retx-latency", test_dr1, 2000000},
     {"dr2-rv3-wrap", test_case, 600000},
     {"dr2-e-above-3ncb", test_case, 600000},

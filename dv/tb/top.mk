@@ -27,8 +27,8 @@ TOPTB_LIST := \
 
 # HARQ poison table order and trimming, and retransmission throughput
 TOPTB_LIST += harq-ring-order:146 harq-trim:147 harq-trim-edges:148 harq-split-sticky:149 harq-table-random:153 \
-  harq-tag-wrap:154 harq-sticky-order:155 \
-  throughput-retx1:150 throughput-z96:151 throughput-combine:152 throughput-z192:156
+  harq-tag-wrap:154 harq-sticky-order:155 harq-clear-flight:157 \
+  throughput-retx1:150 throughput-z96:151 throughput-combine:152 throughput-z192:156 throughput-stall:158
 
 TOPTB_NAMES   := $(foreach t,$(TOPTB_LIST),$(firstword $(subst :, ,$(t))))
 TOPTB_TARGETS := $(addprefix test-top-,$(TOPTB_NAMES))
