@@ -375,6 +375,32 @@ other job in flight shares the beat. The check is not exact where a HARQ_DEP job
 shares beats with a combining job that ends in AXI_ERROR, because that job's skipped
 reads can hide the extra one.
 
+Engine busy under write stalls
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An engine is busy from the start of a block's first iteration to the end of its
+read-out, less the cycles in which the decoded block waits for room in the output
+buffer. The throughput runs never stall the write channels, so a counter that also
+counted the wait would pass them as well. ``test-top-throughput-stall`` tells the two
+apart with a bound taken from the ports:
+
+- The 200 blocks are alike and their decode does not depend on memory timing, so each
+  adds the same busy cycles under the definition. The run's mean per block, the sum of
+  both counters over 200, bounds every block.
+- Three times in the run WREADY stays low for 12,000 cycles, with the counters read
+  just before and just after. No payload leaves in that time, so the engines can count
+  only the decode and read-out of the blocks inside: those whose first LLR read was
+  issued before the window ended and whose payload was not wholly acknowledged when it
+  began. The sum of both counters may rise by at most that count times the mean.
+- With W stalled the output path fills within a few blocks, and every engine that has
+  decoded a block then holds it for the rest of the window. A counter that counted the
+  wait would rise by close to twice the window, about 24,000, against a bound of 8,000
+  to 9,100 for the 10 or 11 blocks inside.
+
+The run measures 824 busy cycles per block, the figure of ``test-top-throughput``,
+and the counters rise by 2,800 to 3,400 in each window, about two blocks per engine.
+We have not run a design whose counter includes the wait.
+
 The memory profiles are:
 
 .. list-table::
@@ -1008,6 +1034,12 @@ Test targets
      - 200 BG1 blocks at Z = 384, five rows, Qm = 4, eight iterations, first
        transmissions with write-back, 200-cycle read latency. It fails below 4.0 Gb/s
        or below 85% busy on either engine.
+   * - ``test-top-throughput-stall``
+     - the same 200 blocks with WREADY and BVALID random at 0.5, write latency 10 to
+       200, and three windows of 12,000 cycles with WREADY low. It fails when the busy
+       counters rise in a window by more than the blocks inside can take (see Engine
+       busy under write stalls) or exceed the cycles from the first LLR read to the last
+       payload write. The throughput targets do not apply.
    * - ``test-top-throughput-retx``
      - the same 200 blocks as RV2 retransmissions, combining with and writing back
        over RV0 values stored by an untimed first pass. A limited buffer of Ncb =

@@ -486,12 +486,10 @@ void Env::clear_poison_table() {
 sfec::HarqState* Env::clear_check_state(Job& job, uint32_t got_status) {
   if (!job.plan.valid || !job.plan.desc.harq_combine) return &harq;
   uint64_t lo = job.fetch_cycle;
-  for (int id : clear_.jobs) {
-    const Job& other = *jobs[id];
-    if (other.done && other.id != job.id && other.plan.valid && other.plan.desc.harq_writeback &&
-        other.harq_region.overlaps(job.harq_region.lo, job.harq_region.hi))
-      lo = std::max(lo, other.decision_lo);
-  }
+  for (auto& other : jobs)
+    if (other->done && other.get() != &job && other->ring == 0 && other->plan.valid &&
+        other->plan.desc.harq_writeback && other->harq_region.overlaps(job.harq_region.lo, job.harq_region.hi))
+      lo = std::max(lo, other->decision_lo);
   uint64_t hi = job.first_harq_read ? job.first_harq_read : job.record_cycle;
   const char* name = job.name.c_str();
   if (hi != 0 && hi < clear_.begin) {

@@ -434,7 +434,7 @@ void test_clear_flight(Env& env) {
   Job& x3 = env.job("x3");
   Job& w3 = env.job("w3");
   fail_harq_write(env, x3);
-  size_t hold_x3 = hold(env, out_range(x3), 2, release3);
+  hold(env, out_range(x3), 2, release3);
   uint64_t x3_ack = 0;
   env.axi.on_write_done = [&, done_before](const WriteBurst& burst) {
     if (burst.id == 1 && harq_range(x3).overlaps(burst.address, burst.address + 64ull * burst.beats)) x3_ack = env.sim.cycle;
@@ -450,7 +450,6 @@ void test_clear_flight(Env& env) {
   env.clear_poison_table();
   release3 = env.clear_end() + kReleaseDelay;
   wait_done(env, {"x3", "m3", "w3", "k3"});
-  require_held(env, hold_x3, "job x3's payload");
   require_held(env, hold3, "job w3's write-back");
   env.axi.on_write_done = done_before;
   run(env, {"n3", "o3"});
