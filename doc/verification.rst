@@ -1109,7 +1109,7 @@ Test targets
    * - ``test-top-harq-clear-flight``
      - ``HARQ_CTRL[0]`` written with jobs in flight, in three rounds: before the
        combining jobs are fetched while a failing write-back on their process holds its
-       B response, while blocks decode, and while HARQ and payload B responses are held.
+       B response, while blocks decode, and while HARQ write responses are held.
        A poisoning taken after the clear stays, so the combining jobs behind it are
        HARQ_DEP, one taken before it is removed, jobs on processes that were never
        poisoned combine, and a job not ordered against the clear may combine or fail.
@@ -1268,6 +1268,13 @@ What is not verified
   throughput target is enforced at the top level only.
 - ``test-harq`` compares with its own SystemVerilog reference, not with the model.
   At the top level, HARQ data are compared with the model.
+- The specification does not place a ``HARQ_CTRL[0]`` write among the steps of jobs in
+  flight. ``test-top-harq-clear-flight`` rests on the bounds given under Top-level
+  harness, among them the 64 cycles we allow between a job's last HARQ write response
+  and its poison decision.
+- HARQ reads cannot be given to one job where the stored spans of jobs in flight
+  overlap, so a read by a HARQ_DEP job is found by the per-beat count and named only
+  where no other job in flight shares the beat (see Top-level harness).
 - A payload write error that arrives while HARQ writes of the same job are still
   outstanding has no test. ``test-top-rev2-late-payload-error`` covers a payload
   error after them.

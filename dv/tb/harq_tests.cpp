@@ -424,9 +424,10 @@ void test_clear_flight(Env& env) {
   require_status(env, "j2c", false);
   env.sim.note("job j2 %s", status(j2) == SFEC_STATUS_HARQ_DEP ? "completed HARQ_DEP" : "combined");
 
-  // Round 3: x3 fails on Q3 and its HARQ write is answered before the clear, but its payload
-  // response is held across it. w3 fails on P3 with its HARQ response held across the clear,
-  // and k3 behind it must see that poisoning. m3 on Q3 may take either table.
+  // Round 3: x3 fails on Q3 and its HARQ write is answered before the clear, while the job
+  // itself is still in flight. Its payload responses wait until after the clear, in case it
+  // would otherwise complete first. w3 fails on P3 with its HARQ response held across the
+  // clear, and k3 behind it must see that poisoning. m3 on Q3 may take either table.
   run(env, {"p3", "q3"});
   fail_harq_write(env, env.job("badp3"));
   fail_harq_write(env, env.job("badq3"));
