@@ -786,14 +786,13 @@ void test_throughput_stall(Env& env) {
     }
     env.service_all();
   }
-  uint32_t cycles = env.regs.read(SFEC_CYCLE_COUNT);
-  uint32_t busy0 = env.regs.read(SFEC_ENGINE0_BUSY);
-  uint32_t busy1 = env.regs.read(SFEC_ENGINE1_BUSY);
-  uint32_t decoded = env.regs.read(SFEC_BLOCKS_DECODED);
   env.axi.on_read_issue = nullptr;
   env.axi.on_write_done = done_before;
   const char* name = env.sim.test_name.c_str();
-  if (decoded != blocks.size()) env.sim.fail("BLOCKS_DECODED is %u after %zu blocks", decoded, blocks.size());
+  if (env.regs.read(SFEC_BLOCKS_DECODED) != blocks.size())
+    env.sim.fail("BLOCKS_DECODED is %u after %zu blocks", env.regs.last_rdata, blocks.size());
+  uint32_t cycles = env.regs.read(SFEC_CYCLE_COUNT);
+  uint32_t busy0 = env.regs.read(SFEC_ENGINE0_BUSY), busy1 = env.regs.read(SFEC_ENGINE1_BUSY);
   if (windows.size() != std::size(kWindowStarts)) env.sim.fail("only %zu of the stall windows were opened", windows.size());
 
   double per_block = double(busy0 + busy1) / blocks.size();
