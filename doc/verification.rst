@@ -1111,9 +1111,12 @@ Test targets
        combining jobs are fetched while a failing write-back on their process holds its
        B response, while blocks decode, and while HARQ write responses are held.
        A poisoning taken after the clear stays, so the combining jobs behind it are
-       HARQ_DEP, one taken before it is removed, jobs on processes that were never
-       poisoned combine, and a job not ordered against the clear may combine or fail.
-       The test fails when a step it aims at one side of the clear falls on the other.
+       HARQ_DEP, and one taken before it is removed. A job fetched before the clear
+       whose check waits behind a held clean write-back must combine, although a
+       trimmed entry still covered its region at the fetch. Jobs on processes that were
+       never poisoned combine, and a job not ordered against the clear may combine or
+       fail. The test fails when a step it aims at one side of the clear falls on the
+       other.
    * - ``test-top-throughput-retx1``
      - 200 single-block retransmissions at Z = 384, each on its own process,
        combining with write-back over values stored by an untimed first pass, at the

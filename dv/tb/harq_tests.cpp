@@ -389,15 +389,19 @@ void test_clear_flight(Env& env) {
   require_status(env, "l1", false);
   require_status(env, "k1", false);
 
-  // Round 2: the clear comes once k2 has read all its LLRs, while j2 and k2 decode. w2, a
-  // failing write-back on Q2, is held until after the clear.
+  // Round 2: the clear comes once k2 has read all its LLRs and v2's write-back is held, so
+  // k2 and v2 decode. v2 is a clean write-back over the start of P2 with its responses held
+  // until after the clear, so j2, fetched before the clear, is checked after it and must
+  // combine. w2, a failing write-back on Q2, is held too.
   run(env, {"p2", "q2", "s2"});
   fail_harq_write(env, env.job("badp2"));
   run(env, {"badp2"});
+  Job& v2 = env.job("v2");
   Job& j2 = env.job("j2");
   Job& k2 = env.job("k2");
   Job& w2 = env.job("w2");
   fail_harq_write(env, w2);
+  size_t hold_v2 = hold(env, harq_range(v2), 1, release2);
   hold(env, harq_range(w2), 1, release2);
   uint64_t k2_llr_end = k2.key("llr_addr") + k2.key("g"), k2_last_read = 0, k2_payload = 0;
   env.axi.on_read_issue = [&](int id, uint64_t address, int beats) {
@@ -409,20 +413,26 @@ void test_clear_flight(Env& env) {
       k2_payload = env.sim.cycle;
     done_before(burst);
   };
-  post(env, {"j2", "k2", "w2"});
-  step_until(env, [&] { return k2_last_read && env.sim.cycle >= k2_last_read + 200; }, "the last LLR read of job k2");
-  if (k2_payload || k2.done) env.sim.fail("job k2 wrote its payload before the clear; the round does not clear during decode");
+  post(env, {"k2", "v2", "j2", "w2"});
+  step_until(env, [&] { return k2_last_read && env.sim.cycle >= k2_last_read + 200 && env.axi.b_holds[hold_v2].held > 0; },
+             "the last LLR read of job k2 and the write-back of job v2");
+  if (k2.done) env.sim.fail("job k2 completed before the clear; the round does not clear during decode");
+  env.sim.note("clear %llu cycles after the last LLR read of job k2, %s", (unsigned long long)(env.sim.cycle - k2_last_read),
+               k2_payload ? "after its first payload response" : "before any payload response of it");
   env.clear_poison_table();
   release2 = env.clear_end() + kReleaseDelay;
-  wait_done(env, {"j2", "k2", "w2"});
+  wait_done(env, {"k2", "v2", "j2", "w2"});
   env.axi.on_read_issue = nullptr;
   env.axi.on_write_done = done_before;
+  require_held(env, hold_v2, "job v2's write-back");
   run(env, {"j2b", "j2c"});
+  require_order(env, v2, Job::ClearNone, Job::ClearAfter);
+  require_order(env, j2, Job::ClearAfter, Job::ClearNone);
   require_order(env, w2, Job::ClearNone, Job::ClearAfter);
   require_status(env, "k2", false);
+  require_status(env, "j2", false);
   require_status(env, "j2b", true);
   require_status(env, "j2c", false);
-  env.sim.note("job j2 %s", status(j2) == SFEC_STATUS_HARQ_DEP ? "completed HARQ_DEP" : "combined");
 
   // Round 3: x3 fails on Q3 and its HARQ write is answered before the clear, while the job
   // itself is still in flight. Its payload responses wait until after the clear, in case it
