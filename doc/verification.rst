@@ -394,12 +394,13 @@ apart with a bound taken from the ports:
   began. The sum of both counters may rise by at most that count times the mean.
 - With W stalled the output path fills within a few blocks, and every engine that has
   decoded a block then holds it for the rest of the window. A counter that counted the
-  wait would rise by close to twice the window, about 24,000, against a bound of 8,000
-  to 9,100 for the 10 or 11 blocks inside.
+  wait would therefore rise by close to twice the window, about 24,000 cycles. About
+  ten blocks are inside a window, and at the engine time per block of
+  ``test-top-throughput`` they allow less than 9,500, so the window is long enough
+  that the two cannot meet.
 
-The run measures 824 busy cycles per block, the figure of ``test-top-throughput``,
-and the counters rise by 2,800 to 3,400 in each window, about two blocks per engine.
-We have not run a design whose counter includes the wait.
+The README gives the rise in each window. We have not run a design whose counter
+includes the wait, so its failure is argued here, not shown.
 
 The memory profiles are:
 
