@@ -333,8 +333,74 @@ is compared with the model run on the table without the flag when the design
 combined, and with the ring-order run when it did not. A job that combined has its
 HARQ reads, HARQ writes and payload checked against that run, and the flag is kept
 for the jobs that follow. A job that failed must have issued no HARQ read and left
-its payload and HARQ region unchanged. Every other job has exactly one expected
-result.
+its payload and HARQ region unchanged. Apart from this case and a clear written with
+jobs in flight (below), every job has exactly one expected result.
+
+``HARQ_CTRL[0]`` may be written while ring 0 jobs are in flight. The specification says
+what the clear does to the table, but not where it falls among the steps of those
+jobs, so ``Env`` places each step between bounds it sees at the ports:
+
+- The clear takes effect between the cycle the register write is presented and the
+  cycle its response is taken.
+- A job's combining check comes after its descriptor read and after the decisions of
+  the earlier write-back jobs on its region. It comes before the job's first HARQ
+  read, when no other job in flight could have issued that read, and otherwise before
+  its completion record.
+- A poison decision comes after the job's last HARQ write response and after the
+  decisions of the earlier write-back jobs on its region, and before its completion
+  record. When every beat of the write-back was acknowledged we take the decision to
+  follow the last response within 64 cycles.
+
+While such jobs are in flight the harness keeps two tables: the ring-order table as if
+there had been no clear, and the emptied table with only the decisions taken after the
+clear. A check wholly before the clear is run against the first and one wholly after
+it against the second. A check that is not ordered against the write may see either
+table. The design's status then decides which, and the record, payload and HARQ data
+are compared exactly against that run. A decision that is not ordered against the
+write fails the test when the two outcomes differ, since the test must keep them
+apart.
+
+HARQ reads are counted per beat. They all carry AXI ID 2, and the specification orders
+them neither across jobs nor inside the overlap of two regions, so a burst that lies in
+the stored span of several jobs in flight cannot be given to one of them. A combining
+job reads every beat of its stored span once. Whenever no ring 0 job is in flight,
+each beat must have been read exactly as often as the combining jobs completed since
+the last such moment needed it, or less often where one of them ended in AXI_ERROR,
+because a job in error skips its remaining reads. A HARQ_DEP job is also checked at its
+completion: no beat of its stored span may have been read more often than the
+combining jobs completed or still in flight that share the beat can account for. A
+read by a HARQ_DEP job therefore always shows up, at the latest as one read too many
+once the jobs around it have completed, but the harness names the job only when no
+other job in flight shares the beat. The check is not exact where a HARQ_DEP job
+shares beats with a combining job that ends in AXI_ERROR, because that job's skipped
+reads can hide the extra one.
+
+Engine busy under write stalls
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An engine is busy from the start of a block's first iteration to the end of its
+read-out, less the cycles in which the decoded block waits for room in the output
+buffer. The throughput runs never stall the write channels, so a counter that also
+counted the wait would pass them as well. ``test-top-throughput-stall`` tells the two
+apart with a bound taken from the ports:
+
+- The 200 blocks are alike and their decode does not depend on memory timing, so each
+  adds the same busy cycles under the definition. The run's mean per block, the sum of
+  both counters over 200, bounds every block.
+- Three times in the run WREADY stays low for 12,000 cycles, with the counters read
+  just before and just after. No payload leaves in that time, so the engines can count
+  only the decode and read-out of the blocks inside: those whose first LLR read was
+  issued before the window ended and whose payload was not wholly acknowledged when it
+  began. The sum of both counters may rise by at most that count times the mean.
+- With W stalled the output path fills within a few blocks, and every engine that has
+  decoded a block then holds it for the rest of the window. A counter that counted the
+  wait would therefore rise by close to twice the window, about 24,000 cycles. About
+  ten blocks are inside a window, and at the engine time per block of
+  ``test-top-throughput`` they allow less than 9,500, so the window is long enough
+  that the two cannot meet.
+
+The README gives the rise in each window. We have not run a design whose counter
+includes the wait, so its failure is argued here, not shown.
 
 The memory profiles are:
 
@@ -968,6 +1034,12 @@ Test targets
      - 200 BG1 blocks at Z = 384, five rows, Qm = 4, eight iterations, first
        transmissions with write-back, 200-cycle read latency. It fails below 4.0 Gb/s
        or below 85% busy on either engine.
+   * - ``test-top-throughput-stall``
+     - the same 200 blocks with WREADY and BVALID random at 0.5, write latency 10 to
+       200, and three windows of 12,000 cycles with WREADY low. It fails when the busy
+       counters rise in a window by more than the blocks inside can take (see Engine
+       busy under write stalls) or exceed the cycles from the first LLR read to the last
+       payload write. The throughput targets do not apply.
    * - ``test-top-throughput-retx``
      - the same 200 blocks as RV2 retransmissions, combining with and writing back
        over RV0 values stored by an untimed first pass. A limited buffer of Ncb =
@@ -1034,6 +1106,17 @@ Test targets
        HARQ_DEP and fails the test if its doorbell was not early enough. After a
        ``sync`` a retransmission on a third, unpoisoned process must be HARQ_DEP, and
        after ``HARQ_CTRL[0]`` the same process must combine
+   * - ``test-top-harq-clear-flight``
+     - ``HARQ_CTRL[0]`` written with jobs in flight, in three rounds: before the
+       combining jobs are fetched while a failing write-back on their process holds its
+       B response, while blocks decode, and while HARQ write responses are held.
+       A poisoning taken after the clear stays, so the combining jobs behind it are
+       HARQ_DEP, and one taken before it is removed. A job fetched before the clear
+       whose check waits behind a held clean write-back must combine, although a
+       trimmed entry still covered its region at the fetch. Jobs on processes that were
+       never poisoned combine, and a job not ordered against the clear may combine or
+       fail. The test fails when a step it aims at one side of the clear falls on the
+       other.
    * - ``test-top-throughput-retx1``
      - 200 single-block retransmissions at Z = 384, each on its own process,
        combining with write-back over values stored by an untimed first pass, at the
@@ -1188,6 +1271,13 @@ What is not verified
   throughput target is enforced at the top level only.
 - ``test-harq`` compares with its own SystemVerilog reference, not with the model.
   At the top level, HARQ data are compared with the model.
+- The specification does not place a ``HARQ_CTRL[0]`` write among the steps of jobs in
+  flight. ``test-top-harq-clear-flight`` rests on the bounds given under Top-level
+  harness, among them the 64 cycles we allow between a job's last HARQ write response
+  and its poison decision.
+- HARQ reads cannot be given to one job where the stored spans of jobs in flight
+  overlap, so a read by a HARQ_DEP job is found by the per-beat count and named only
+  where no other job in flight shares the beat (see Top-level harness).
 - A payload write error that arrives while HARQ writes of the same job are still
   outstanding has no test. ``test-top-rev2-late-payload-error`` covers a payload
   error after them.
