@@ -786,6 +786,12 @@ another region is poisoned, that region is not recorded, the sticky flag
 ``HARQ_CTRL[0]`` is written. ``HARQ_CTRL[0]`` empties the table and clears the flag.
 A decision that takes effect in the same cycle as the clear is applied after it.
 
+With jobs in flight, the clear takes effect between the acceptance of the register
+write and its response. A decision or a combining check that takes effect after it
+sees the emptied table, so a poisoning decided after the clear stays. A combining job
+fetched before the response, whose check is ordered neither before nor after the
+clear by the rules above, may combine or fail with HARQ_DEP.
+
 The sticky flag is set when the decision that sets it takes effect. The combining
 check of a job whose region overlaps neither that job's region nor the entry it
 could not split is not ordered against that moment, so such a job posted before the
