@@ -384,19 +384,34 @@ sfec_ldctl
   segment passes an iteration when all its own rows passed. At the end of an
   iteration the scheduler drains the pipeline when it is the last iteration or a
   segment with early termination could stop. Candidate segments are then read out
-  one at a time. The output buffer is claimed, ceil(K'/Z) systematic columns are
-  read, and the CRC verdict commits the block or discards it and resumes decoding.
+  one at a time, lowest segment first. The segment's lanes of the output buffer are
+  claimed, ceil(K'/Z) systematic columns are read, and the CRC verdict commits the
+  block or discards it and resumes decoding.
   In the last iteration every block is committed. The bank is released when no
   segment is left.
 - CRC (``sfec_ldctl_crc``). The read-out checks the CRC column-wide. The segment's
   lanes are moved to lane 0 and masked past K', a constant XOR tree per polynomial
   forms the column's remainder, and the state advances as state times x^Z plus the
   column. x^Z is formed at set-up by square-and-multiply, one bit of Z a cycle.
-- Output buffer (``sfec_ldctl_out``). It holds 22 columns of all lanes, written by
-  the read-out and streamed to ``sfec_tbcrc`` 64 bits a beat.
+- Output buffer (``sfec_ldctl_out``). It holds 22 columns of all lanes in four
+  quarter-width 1R1W arrays, one for each quarter of the lanes, and a segment is
+  kept in the quarters its lanes occupy in the bank. An unpacked block takes all
+  four, a block packed two to a bank takes two (quarters 0 and 1, or 2 and 3) and a
+  block packed four takes one. The scheduler starts a read-out only when all the
+  segment's quarters are free. The read-out claims them, and the column, still at
+  lane 0 from the CRC unit, is written into them with one write enable per quarter.
+- A committed block joins a 4-entry queue, and blocks stream to ``sfec_tbcrc`` in
+  commit order, 64 bits a beat. Quarters outside the streaming block read as zero.
+  A commit into an empty queue starts its stream in the same cycle, so an unpacked
+  block drains exactly as with a single buffer. The quarters return to the free
+  pool after the block's last beat, or at once when the verdict discards it.
+- With packing, the segments of one bank therefore never wait on each other. Each
+  read-out takes about 30 cycles, against about 40 for a Z = 96 drain, and a
+  segment waits only for the same lanes of the previous group, which drained long
+  before. The quarter arrays are small enough for flops (22 x 96 bits at 384 lanes).
 - ``ENGINE0_BUSY`` and ``ENGINE1_BUSY`` count the cycles the scheduler is not idle,
-  except those in which a decoded block waits for room in the output buffer before
-  its read-out. The dispatch still sees such an engine as busy.
+  except those in which a decoded block waits for its quarters of the output buffer
+  before its read-out. The dispatch still sees such an engine as busy.
 
 sfec_ldcore
 -----------

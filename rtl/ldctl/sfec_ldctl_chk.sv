@@ -36,7 +36,21 @@ module sfec_ldctl_chk
     input logic        [ NumEngines-1:0][     IterWidth-1:0] max_iter,
     // READ-OUT
     input logic        [ NumEngines-1:0]                     readout_start,
-    input logic        [ NumEngines-1:0]                     power_busy
+    input logic        [ NumEngines-1:0]                     power_busy,
+    // OUTPUT BUFFER
+    input logic        [ NumEngines-1:0]                     readout_issue,
+    input logic        [ NumEngines-1:0]                     out_room,
+    input logic        [ NumEngines-1:0]                     crc_done,
+    input logic        [ NumEngines-1:0]                     discard,
+    input logic        [ NumEngines-1:0]                     column_valid,
+    input logic        [ NumEngines-1:0][               3:0] claim_quarters,
+    input logic        [ NumEngines-1:0][               3:0] occupied,
+    input logic        [ NumEngines-1:0][               3:0] held_quarters,
+    input logic        [ NumEngines-1:0]                     stream_active,
+    input logic        [ NumEngines-1:0][               3:0] stream_quarters,
+    input logic        [ NumEngines-1:0]                     queue_push,
+    input logic        [ NumEngines-1:0]                     queue_ready,
+    input logic        [ NumEngines-1:0][               2:0] queue_count
 );
 
   // STREAM HANDSHAKES
@@ -105,6 +119,52 @@ module sfec_ldctl_chk
         readout_start[engine] |-> !power_busy[engine])
     else $error("read-out started before the CRC set-up finished");
 
+    // SCHEDULER AND OUTPUT BUFFER
+    a_readout_after_room :
+    assert property (@(posedge clk) disable iff (!rst_n) readout_issue[engine] && !$past(
+        readout_issue[engine]
+    ) |-> $past(
+        out_room[engine]
+    ))
+    else $error("read-out started without room in the output buffer");
+
+    a_claim_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        readout_start[engine] |-> (claim_quarters[engine] != '0) &&
+        ((claim_quarters[engine] & occupied[engine]) == '0))
+    else $error("read-out claimed lanes of the output buffer that are in use");
+
+    a_column_into_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        column_valid[engine] |-> (held_quarters[engine] != '0) &&
+        ((held_quarters[engine] & ~occupied[engine]) == '0) &&
+        !(stream_active[engine] && ((held_quarters[engine] & stream_quarters[engine]) != '0)))
+    else $error("read-out column written outside its own claimed lanes");
+
+    a_verdict_after_crc :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        commit[engine] || discard[engine] |-> $past(
+        crc_done[engine]
+    ) && ((held_quarters[engine] & ~occupied[engine]) == '0))
+    else $error("block committed or discarded without its CRC verdict");
+
+    a_queue_never_full :
+    assert property (@(posedge clk) disable iff (!rst_n) queue_push[engine] |-> queue_ready[engine])
+    else $error("committed block lost at a full output queue");
+
+    a_stream_owned :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stream_active[engine] |-> (stream_quarters[engine] != '0) &&
+        ((stream_quarters[engine] & ~occupied[engine]) == '0))
+    else $error("stream drains lanes the output buffer does not hold");
+
+    a_one_block_per_quarter :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        queue_count[engine] + 3'(stream_active[engine]) <= 3'(unsigned'($countones(
+        occupied[engine]
+    ))))
+    else $error("more blocks queued than lane quarters held");
+
     a_reported_iterations :
     assert property (@(posedge clk) disable iff (!rst_n)
         hd_valid[engine] && hd_eop[engine] |-> (hd_iterations[engine] != '0) &&
@@ -144,5 +204,18 @@ bind sfec_ldctl sfec_ldctl_chk u_ldctl_chk (
     .result_iterations({u_engine1.result_iterations, u_engine0.result_iterations}),
     .max_iter({u_engine1.u_sched.max_iter, u_engine0.u_sched.max_iter}),
     .readout_start({u_engine1.readout_start, u_engine0.readout_start}),
-    .power_busy({u_engine1.u_crc.power_busy, u_engine0.u_crc.power_busy})
+    .power_busy({u_engine1.u_crc.power_busy, u_engine0.u_crc.power_busy}),
+    .readout_issue({u_engine1.u_sched.readout_issue, u_engine0.u_sched.readout_issue}),
+    .out_room({u_engine1.out_free, u_engine0.out_free}),
+    .crc_done({u_engine1.crc_done, u_engine0.crc_done}),
+    .discard({u_engine1.discard, u_engine0.discard}),
+    .column_valid({u_engine1.column_valid, u_engine0.column_valid}),
+    .claim_quarters({u_engine1.u_out.claim_quarters, u_engine0.u_out.claim_quarters}),
+    .occupied({u_engine1.u_out.occupied, u_engine0.u_out.occupied}),
+    .held_quarters({u_engine1.u_out.held_quarters, u_engine0.u_out.held_quarters}),
+    .stream_active({u_engine1.u_out.stream_active, u_engine0.u_out.stream_active}),
+    .stream_quarters({u_engine1.u_out.stream_quarters, u_engine0.u_out.stream_quarters}),
+    .queue_push({u_engine1.u_out.queue_push, u_engine0.u_out.queue_push}),
+    .queue_ready({u_engine1.u_out.queue_ready, u_engine0.u_out.queue_ready}),
+    .queue_count({u_engine1.u_out.queue_count, u_engine0.u_out.queue_count})
 );

@@ -44,6 +44,7 @@ module sfec_ldctl_sched
     output crc_sel_e                      crc_sel,
     output logic       [      KWidth-1:0] k_prime,
     output logic       [SegmentWidth-1:0] readout_segment,
+    output logic       [SegmentWidth-1:0] select_segment,
     output logic                          readout_start,
     input  logic                          crc_done,
     input  logic                          crc_pass,
@@ -345,8 +346,8 @@ module sfec_ldctl_sched
   // ITERATION END
   // After the last read of an iteration the engine pauses unless every running block with
   // early termination already has a failing row in it, so that a converged block is read out
-  // before the next iteration writes to it. The output buffer is claimed before a read-out
-  // starts, so the read-out never waits on it.
+  // before the next iteration writes to it. The segment's lanes of the output buffer are
+  // claimed before a read-out starts, so the read-out never waits on them.
   logic [IterWidth-1:0] drain_iteration;
   logic [MaxSegments-1:0] may_stop;
   logic [MaxSegments-1:0] early_term;
@@ -386,6 +387,7 @@ module sfec_ldctl_sched
   assign final_iteration = (drain_iteration == max_iter);
   assign readout_last = (readout_left <= KWidth'(z));
   assign readout_issue = (state == SCHED_READOUT);
+  assign select_segment = candidate_index;
   assign readout_column = readout_next;
   assign verdict_commit = (checked[readout_segment] && crc_pass) || final_iteration;
 
