@@ -155,7 +155,12 @@ Global registers
 
 An engine is busy in a cycle when it holds a block between the start of its first
 iteration and the end of its hard-decision read-out, except the cycles in which the
-decoded block waits for room in the output buffer. A stalled engine is not busy.
+decoded block waits for room in the output buffer. The output buffer of an engine is
+divided into four lane quarters, and a block needs the quarters its lanes occupy in
+the bank (all four unpacked, quarters 0 and 1 or 2 and 3 when packed two to a bank,
+one quarter when packed four). A quarter has room once every block read out into it
+earlier has either passed its last hard-decision beat to desegmentation or failed its
+early-termination CRC check and resumed decoding. A stalled engine is not busy.
 
 Ring registers
 ~~~~~~~~~~~~~~

@@ -514,7 +514,11 @@ from ``sfec_chk_ring_order``.
    * - ``sfec_ldctl_chk``
      - stream handshakes, loads only into a bank the load path owns, the engine taking
        only a full bank and decoding and releasing only its own, never two banks of an
-       engine decoding, iteration counts between 1 and the block's limit
+       engine decoding, iteration counts between 1 and the block's limit, a read-out
+       started only with room in the output buffer, claims only of free lane quarters,
+       read-out columns only into the claimed quarters and never into a draining one,
+       commit or discard only after the CRC verdict, no commit lost at a full output
+       queue, and no more queued blocks than quarters held
    * - ``sfec_ldcore_chk``
      - no read of a column until five cycles after its write command or while its write
        is pending, every write preceded by a read of its column, no load into the bank

@@ -135,7 +135,8 @@ buffer (interface specification, Global registers).
 | The same 200 blocks as RV2 retransmissions combining with stored RV0 values and writing back (Ncb limited to 9,600) | 4.0 Gb/s, 85% busy, applied as for first transmissions | 6.65 Gb/s, 97.7% and 97.7% | `make test-top-throughput-retx` |
 | 200 single-block retransmissions at Z = 384 combining with write-back, each on its own process, same conditions | 4.0 Gb/s, 85% busy | 6.66 Gb/s (84,293 cycles), 97.8% and 97.8% | `make test-top-throughput-retx1` |
 | 25 combine-only TBs of eight blocks at Z = 384, same conditions | 4.0 Gb/s, 85% busy | 6.65 Gb/s (84,343 cycles), 97.7% and 97.7% | `make test-top-throughput-combine` |
-| 200 single-block retransmissions at Z = 96, packed four to a bank, same conditions | 85% busy | 74.4% and 74.2%, 4.40 Gb/s, 159 cycles a block (missed) | `make test-top-throughput-z96` |
+| 200 single-block retransmissions at Z = 96, packed four to a bank, same conditions | 85% busy | 95.2% and 95.0%, 5.63 Gb/s, 124 cycles a block | `make test-top-throughput-z96` |
+| 200 single-block retransmissions at Z = 192, packed two to a bank, same conditions | 85% busy | 97.5% and 95.6%, 6.27 Gb/s, 223 cycles a block | `make test-top-throughput-z192` |
 | All 32 DMA read slots held at the top level | 32 | 32 (host 4, LLR 8, HARQ 13, encode 1, polar decode 6 bursts) | `make test-top-dr1-all-slots` |
 | HARQ write-back decided in the cycle after an older overlapping entry is released, 40 offsets, job tags wrapping | no hang, model's results | passes (the design hung before the fix, design review H-4) | `make test-top-harq-tag-wrap` |
 | HARQ sticky flag: retransmission on another process rung before the setting job completed, then after a `sync`, then after `HARQ_CTRL[0]` | either result, then HARQ_DEP, then combining | combined (checked against the model without the flag), HARQ_DEP, combined | `make test-top-harq-sticky-order` |
@@ -255,14 +256,6 @@ detailed routing. No layout on the present constraints has reached the end, so
 Each line is a missing feature, a missed or unmeasured target, or a weakness found
 by a test, a probe or by reading the design.
 
-- `make test-top-throughput-z96` misses its target: single-block retransmissions at
-  Z = 96 packed four to a bank keep each engine 74.4% and 74.2% busy (target 85%) at
-  4.40 Gb/s, 159 cycles a block. Reading stored values ahead, a trial with 32 job tags
-  and a planner that divides four quotient bits a cycle left the rate unchanged. In
-  the 32-tag trial each engine's scheduler waits 24% of the cycles for the single
-  output buffer of `sfec_ldctl` (22 columns, drained 64 bits a beat) before a
-  read-out, and the TB table is full because blocks back up behind it. A second
-  output buffer or a faster drain is the likely remedy and has not been built.
 - The full-size `sfec_top` (384 lanes) was synthesized from this tree before three RTL
   changes (the HARQ blocker mask, the planner's four-bit divisions and the polar
   build's search stage). `make synth` took 3 hours 16 minutes of Yosys with a peak of
