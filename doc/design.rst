@@ -405,10 +405,19 @@ sfec_ldctl
   A commit into an empty queue starts its stream in the same cycle, so an unpacked
   block drains exactly as with a single buffer. The quarters return to the free
   pool after the block's last beat, or at once when the verdict discards it.
-- With packing, the segments of one bank therefore never wait on each other. Each
-  read-out takes about 30 cycles, against about 40 for a Z = 96 drain, and a
-  segment waits only for the same lanes of the previous group, which drained long
-  before. The quarter arrays are small enough for flops (22 x 96 bits at 384 lanes).
+- With packing, the segments of one bank therefore never wait on each other. A
+  Z = 96 read-out takes about 29 cycles (22 columns and the CRC verdict) and its
+  drain about 45 (33 beats and the turns of ``sfec_tbcrc`` between engines), so
+  with one buffer four segments took about 200 cycles a group. A segment now waits
+  only for the same lanes of the previous group, which drained long before.
+- Four read-outs still cost about 116 cycles a group on top of the decode, because
+  the CRC unit checks one segment at a time. In the packed retransmission runs the
+  engines then idle mostly while their next bank loads, with the TB table of
+  ``sfec_tbcrc`` full for much of the run.
+- Each quarter array (22 x 96 bits at 384 lanes) is below the RAM wrapper's
+  macro threshold and is built from flops, where the single buffer took
+  register-file macros. The eight arrays of the two engines add about 11,000 um2
+  to ``sfec_ldctl`` at synthesis.
 - ``ENGINE0_BUSY`` and ``ENGINE1_BUSY`` count the cycles the scheduler is not idle,
   except those in which a decoded block waits for its quarters of the output buffer
   before its read-out. The dispatch still sees such an engine as busy.

@@ -217,7 +217,7 @@ synthesized alone with its interface ports at the top.
 | `sfec_tbcrc` | 81,217 | 13,172 | +1,129 ps | `make synth SFEC_TOP=sfec_tbcrc` |
 | encode side of `sfec_tbcrc` (`sfec_tbcrc_enc`) | 27,448 | 4,740 | +975 ps | `make synth SFEC_TOP=sfec_tbcrc_enc` |
 | `sfec_dma` | 57,075 | 16,825 | +633 ps after sizing | `make synth SFEC_TOP=sfec_dma` |
-| `sfec_ldctl`, 384 lanes | 89,957 | 14,291 | +802 ps | `make synth SFEC_TOP=sfec_ldctl` |
+| `sfec_ldctl`, 384 lanes | 191,232 | 25,374 | +802 ps | `make synth SFEC_TOP=sfec_ldctl` |
 | `sfec_ldcore`, 384 lanes | 638,140 | 167,644 | +856 ps | `make synth SFEC_TOP=sfec_ldcore` |
 | `sfec_ldenc` | 120,919 | 22,771 | +927 ps | `make synth SFEC_TOP=sfec_ldenc` |
 | `sfec_pfront` | 133,247 | 28,122 | +1,297 ps | `make synth SFEC_TOP=sfec_pfront` |
