@@ -408,10 +408,11 @@ sfec_ldctl
 - With packing, the segments of one bank therefore never wait on each other. A
   Z = 96 read-out takes about 29 cycles (22 columns and the CRC verdict) and its
   drain about 45 (33 beats and the turns of ``sfec_tbcrc`` between engines), so
-  with one buffer four segments took about 200 cycles a group. A segment now waits
-  only for the same lanes of the previous group, which drained long before.
+  with one buffer every later segment of a group waited for the drain before it. A
+  segment now waits only for the same lanes of the previous group, which drained
+  long before.
 - Four read-outs still cost about 116 cycles a group on top of the decode, because
-  the CRC unit checks one segment at a time. In the packed retransmission runs the
+  the CRC unit checks one segment at a time. In the Z = 96 retransmission run the
   engines then idle mostly while their next bank loads, with the TB table of
   ``sfec_tbcrc`` full for much of the run.
 - Each quarter array (22 x 96 bits at 384 lanes) is below the RAM wrapper's
