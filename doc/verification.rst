@@ -906,7 +906,9 @@ Test targets
    * - ``test-harq``
      - ``sfec_harq`` alone, with its throughput bound
    * - ``test-ldcore``
-     - ``sfec_ldctl`` and both engines against the model's decoder
+     - ``sfec_ldctl`` and both engines against the model's decoder, one run with the
+       hard-decision output stalled 97% of cycles so that read-outs wait for output
+       buffer lanes still in use
    * - ``test-top-regs``
      - register reset values, field masks, read-only and write-only behaviour, SLVERR
        on unmapped addresses, ignored address bits, the cycle counter and its clear,
