@@ -50,8 +50,27 @@ module sfec_ldctl_chk
     input logic        [ NumEngines-1:0][               3:0] stream_quarters,
     input logic        [ NumEngines-1:0]                     queue_push,
     input logic        [ NumEngines-1:0]                     queue_ready,
-    input logic        [ NumEngines-1:0][               2:0] queue_count
+    input logic        [ NumEngines-1:0][               2:0] queue_count,
+    input logic        [ NumEngines-1:0]                     selecting,
+    input logic        [ NumEngines-1:0][   MaxSegments-1:0] candidates,
+    input logic        [ NumEngines-1:0][   MaxSegments-1:0] segment_room,
+    input logic        [ NumEngines-1:0][  SegmentWidth-1:0] readout_segment
 );
+
+  // LOWEST FREE CANDIDATE
+  logic [NumEngines-1:0][MaxSegments-1:0] lowest_free;
+
+  always_comb begin
+    lowest_free = '0;
+    for (int unsigned engine = 0; engine < NumEngines; engine++) begin
+      for (int segment = MaxSegments - 1; segment >= 0; segment--) begin
+        if (candidates[engine][segment] && segment_room[engine][segment]) begin
+          lowest_free[engine] = '0;
+          lowest_free[engine][segment] = 1'b1;
+        end
+      end
+    end
+  end
 
   // STREAM HANDSHAKES
   sfec_chk_handshake #(
@@ -127,6 +146,15 @@ module sfec_ldctl_chk
         out_room[engine]
     ))
     else $error("read-out started without room in the output buffer");
+
+    // A candidate whose quarters still drain must not hold back a later one.
+    a_lowest_free_candidate :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        selecting[engine] && (lowest_free[engine] != '0) |=> readout_issue[engine] &&
+        ((MaxSegments'(1'b1) << readout_segment[engine]) == $past(
+        lowest_free[engine]
+    )))
+    else $error("read-out skipped a candidate segment with free lanes");
 
     a_claim_free :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -206,7 +234,7 @@ bind sfec_ldctl sfec_ldctl_chk u_ldctl_chk (
     .readout_start({u_engine1.readout_start, u_engine0.readout_start}),
     .power_busy({u_engine1.u_crc.power_busy, u_engine0.u_crc.power_busy}),
     .readout_issue({u_engine1.u_sched.readout_issue, u_engine0.u_sched.readout_issue}),
-    .out_room({u_engine1.out_free, u_engine0.out_free}),
+    .out_room({u_engine1.u_sched.out_free, u_engine0.u_sched.out_free}),
     .crc_done({u_engine1.crc_done, u_engine0.crc_done}),
     .discard({u_engine1.discard, u_engine0.discard}),
     .column_valid({u_engine1.column_valid, u_engine0.column_valid}),
@@ -217,5 +245,9 @@ bind sfec_ldctl sfec_ldctl_chk u_ldctl_chk (
     .stream_quarters({u_engine1.u_out.stream_quarters, u_engine0.u_out.stream_quarters}),
     .queue_push({u_engine1.u_out.queue_push, u_engine0.u_out.queue_push}),
     .queue_ready({u_engine1.u_out.queue_ready, u_engine0.u_out.queue_ready}),
-    .queue_count({u_engine1.u_out.queue_count, u_engine0.u_out.queue_count})
+    .queue_count({u_engine1.u_out.queue_count, u_engine0.u_out.queue_count}),
+    .selecting({u_engine1.u_sched.selecting, u_engine0.u_sched.selecting}),
+    .candidates({u_engine1.u_sched.candidates, u_engine0.u_sched.candidates}),
+    .segment_room({u_engine1.segment_room, u_engine0.segment_room}),
+    .readout_segment({u_engine1.readout_segment, u_engine0.readout_segment})
 );

@@ -40,10 +40,9 @@ module sfec_ldctl_engine
   logic     [      KWidth-1:0] k_prime;
   logic                        readout_start;
   logic     [SegmentWidth-1:0] readout_segment;
-  logic     [SegmentWidth-1:0] select_segment;
+  logic     [ MaxSegments-1:0] segment_room;
   logic                        crc_done;
   logic                        crc_pass;
-  logic                        out_free;
   logic                        commit;
   logic                        discard;
   job_tag_t                    result_job;
@@ -87,11 +86,10 @@ module sfec_ldctl_engine
       .crc_sel          (crc_sel),
       .k_prime          (k_prime),
       .readout_segment  (readout_segment),
-      .select_segment   (select_segment),
       .readout_start    (readout_start),
       .crc_done         (crc_done),
       .crc_pass         (crc_pass),
-      .out_free         (out_free),
+      .segment_room     (segment_room),
       .commit           (commit),
       .discard          (discard),
       .result_job       (result_job),
@@ -132,33 +130,32 @@ module sfec_ldctl_engine
   sfec_ldctl_out #(
       .Lanes(Lanes)
   ) u_out (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .column_valid  (column_valid),
-      .column_index  (column_index),
-      .column_bits   (column_bits),
-      .pack          (eng.pack),
-      .select_segment(select_segment),
-      .room          (out_free),
-      .claim         (readout_start),
-      .claim_segment (readout_segment),
-      .commit        (commit),
-      .discard       (discard),
-      .z             (eng.z),
-      .k_prime       (k_prime),
-      .job           (result_job),
-      .index         (result_index),
-      .iterations    (result_iterations),
-      .converged     (result_converged),
-      .hd_valid      (hd.valid),
-      .hd_ready      (hd.ready),
-      .hd_sop        (hd.sop),
-      .hd_eop        (hd.eop),
-      .hd_data       (hd.data),
-      .hd_job        (hd.job),
-      .hd_index      (hd.index),
-      .hd_iterations (hd.iterations),
-      .hd_converged  (hd.converged)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .column_valid (column_valid),
+      .column_index (column_index),
+      .column_bits  (column_bits),
+      .pack         (eng.pack),
+      .segment_room (segment_room),
+      .claim        (readout_start),
+      .claim_segment(readout_segment),
+      .commit       (commit),
+      .discard      (discard),
+      .z            (eng.z),
+      .k_prime      (k_prime),
+      .job          (result_job),
+      .index        (result_index),
+      .iterations   (result_iterations),
+      .converged    (result_converged),
+      .hd_valid     (hd.valid),
+      .hd_ready     (hd.ready),
+      .hd_sop       (hd.sop),
+      .hd_eop       (hd.eop),
+      .hd_data      (hd.data),
+      .hd_job       (hd.job),
+      .hd_index     (hd.index),
+      .hd_iterations(hd.iterations),
+      .hd_converged (hd.converged)
   );
 
   assign done = hd.valid && hd.ready && hd.eop;

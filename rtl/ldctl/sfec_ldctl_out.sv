@@ -10,11 +10,10 @@ module sfec_ldctl_out
     // COLUMN WRITE
     input  logic                           column_valid,
     input  logic     [InfoColumnWidth-1:0] column_index,
-    input  logic     [          Lanes-1:0] column_bits,     // lane 0 first
+    input  logic     [          Lanes-1:0] column_bits,    // lane 0 first
     // OWNERSHIP
     input  pack_e                          pack,
-    input  logic     [   SegmentWidth-1:0] select_segment,
-    output logic                           room,
+    output logic     [    MaxSegments-1:0] segment_room,
     input  logic                           claim,
     input  logic     [   SegmentWidth-1:0] claim_segment,
     input  logic                           commit,
@@ -80,7 +79,6 @@ module sfec_ldctl_out
 
   // QUARTER OWNERSHIP
   quarter_mask_t occupied;
-  quarter_mask_t wanted;
   quarter_mask_t claim_quarters;
   quarter_mask_t held_quarters;
   logic [SegmentWidth-1:0] held_base;
@@ -89,9 +87,13 @@ module sfec_ldctl_out
   quarter_mask_t stream_quarters;
   logic [ZWidth-1:0] stream_z;
 
-  assign wanted = quarters_of(pack, select_segment);
   assign claim_quarters = quarters_of(pack, claim_segment);
-  assign room = ((occupied & wanted) == '0);
+
+  always_comb begin
+    for (int unsigned candidate = 0; candidate < MaxSegments; candidate++) begin
+      segment_room[candidate] = ((occupied & quarters_of(pack, SegmentWidth'(candidate))) == '0);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -44,11 +44,10 @@ module sfec_ldctl_sched
     output crc_sel_e                      crc_sel,
     output logic       [      KWidth-1:0] k_prime,
     output logic       [SegmentWidth-1:0] readout_segment,
-    output logic       [SegmentWidth-1:0] select_segment,
     output logic                          readout_start,
     input  logic                          crc_done,
     input  logic                          crc_pass,
-    input  logic                          out_free,
+    input  logic       [ MaxSegments-1:0] segment_room,
     output logic                          commit,
     output logic                          discard,
     output job_tag_t                      result_job,
@@ -87,10 +86,13 @@ module sfec_ldctl_sched
   logic         [  IterWidth-1:0] max_iter;
   segment_cmd_t [MaxSegments-1:0] segment;
   logic         [MaxSegments-1:0] active;
+  logic                           selecting;
+  logic                           out_free;
 
   assign block_take = (state == SCHED_IDLE) && block_valid;
   assign busy = (state != SCHED_IDLE);
-  assign working = busy && !((state == SCHED_SELECT) && !out_free);
+  assign selecting = (state == SCHED_SELECT);
+  assign working = busy && !(selecting && !out_free);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -356,7 +358,9 @@ module sfec_ldctl_sched
   logic final_iteration;
   logic [MaxSegments-1:0] candidates;
   logic [MaxSegments-1:0] checked;
+  logic [MaxSegments-1:0] free_candidates;
   logic [MaxSegments-1:0] candidate_first;
+  logic [MaxSegments-1:0] readout_mask;
   logic [SegmentWidth-1:0] candidate_index;
   logic [ColumnWidth-1:0] readout_next;
   logic [KWidth-1:0] readout_left;
@@ -371,9 +375,12 @@ module sfec_ldctl_sched
     end
   end
 
-  // Lowest pending candidate
+  // Lowest candidate with free quarters
+  // A segment whose quarters still drain is passed over, so the rest of its group need
+  // not wait behind it. Blocks still leave the engine in commit order.
   always_comb begin
-    candidate_first = candidates & ~(candidates - 1'b1);
+    free_candidates = candidates & segment_room;
+    candidate_first = free_candidates & ~(free_candidates - 1'b1);
     candidate_index = '0;
     for (int unsigned index = 0; index < MaxSegments; index++) begin
       if (candidate_first[index]) begin
@@ -387,7 +394,8 @@ module sfec_ldctl_sched
   assign final_iteration = (drain_iteration == max_iter);
   assign readout_last = (readout_left <= KWidth'(z));
   assign readout_issue = (state == SCHED_READOUT);
-  assign select_segment = candidate_index;
+  assign out_free = (free_candidates != '0);
+  assign readout_mask = MaxSegments'(1'b1) << readout_segment;
   assign readout_column = readout_next;
   assign verdict_commit = (checked[readout_segment] && crc_pass) || final_iteration;
 
@@ -476,9 +484,9 @@ module sfec_ldctl_sched
             end else begin
               discard <= 1'b1;
             end
-            if ((candidates & ~candidate_first) != '0) begin
+            if ((candidates & ~readout_mask) != '0) begin
               state <= SCHED_SELECT;
-            end else if ((active & ~(verdict_commit ? candidate_first : '0)) == '0) begin
+            end else if ((active & ~(verdict_commit ? readout_mask : '0)) == '0) begin
               state         <= SCHED_IDLE;
               release_valid <= 1'b1;
               release_bank  <= decode_bank;
