@@ -43,7 +43,9 @@ module sfec_ldcore_tb
     output logic       [  NumEngines-1:0] engine_packed,
     output logic       [  NumEngines-1:0] engine_read,
     output logic       [  NumEngines-1:0] engine_write,
-    output logic                          blocks_done
+    output logic                          blocks_done,
+    output logic       [  NumEngines-1:0] readout_pass_over,
+    output logic       [  NumEngines-1:0] load_queue_full
 );
 
   sfec_llr_if llr_stream ();
@@ -127,6 +129,24 @@ module sfec_ldcore_tb
   assign engine_write = {eng1.wr_valid, eng0.wr_valid};
   assign engine_packed = {eng1.pack != sfec_ld_pkg::PACK_ONE, eng0.pack != sfec_ld_pkg::PACK_ONE};
   assign blocks_done = status.blocks_done;
+
+  // A read-out that passes over a lower segment whose lanes still drain
+  assign readout_pass_over = {
+    u_ldctl.u_engine1.u_sched.selecting && u_ldctl.u_engine1.u_sched.out_free &&
+        ((u_ldctl.u_engine1.u_sched.candidates &
+          (u_ldctl.u_engine1.u_sched.candidate_first - 1'b1)) != '0),
+    u_ldctl.u_engine0.u_sched.selecting && u_ldctl.u_engine0.u_sched.out_free &&
+        ((u_ldctl.u_engine0.u_sched.candidates &
+          (u_ldctl.u_engine0.u_sched.candidate_first - 1'b1)) != '0)
+  };
+
+  // A bank load while four committed blocks wait in the output buffer
+  assign load_queue_full = {
+    eng1.load_valid &&
+        ((u_ldctl.u_engine1.u_out.queue_count + 3'(u_ldctl.u_engine1.u_out.stream_active)) == 3'd4),
+    eng0.load_valid &&
+        ((u_ldctl.u_engine0.u_out.queue_count + 3'(u_ldctl.u_engine0.u_out.stream_active)) == 3'd4)
+  };
   assign status.poison_sticky = 1'b0;
   assign status.poison_clear = 1'b0;
 

@@ -38,6 +38,8 @@ struct Options {
   double gap = 0.0;
   double stall = 0.0;
   bool measure = false;
+  bool expect_pass_over = false;   // a read-out must pass over a segment whose lanes still drain
+  bool expect_full_load = false;   // a bank must load while four committed blocks wait
   uint64_t reset_at = 0;  // cycle of a reset in mid-traffic, after which every block is sent again
   uint64_t timeout = 2000000;
   uint64_t progress_limit = 100000;  // cycles without a returned block
@@ -121,6 +123,8 @@ class Harness {
   uint64_t first_sop_ = 0;
   uint64_t last_eop_ = 0;
   std::map<unsigned, unsigned> by_tag_;
+  unsigned pass_over_cycles_ = 0;
+  unsigned full_load_cycles_ = 0;
 };
 
 void Harness::tick() {
@@ -262,8 +266,12 @@ void Harness::reset_in_traffic() {
 int Harness::run() {
   for (unsigned n = 0; n < blocks_.size(); ++n) {
     Block& block = blocks_[n];
-    block.tag = n;
-    by_tag_[n] = n;
+    // Job tag from the low bits, so every tag field carries changing values
+    block.tag = ((n % 16) << 8) | ((n * 53 + 7) & 0xff);
+    if (!by_tag_.emplace(block.tag, n).second) {
+      std::printf("ERROR more than 256 blocks, job tag and index repeat\n");
+      return 1;
+    }
     const unsigned columns = info_columns(block) + block.rows;
     const unsigned groups = (block.z + 31) / 32;
     for (unsigned column = 0; column < columns; ++column) {
@@ -316,6 +324,8 @@ int Harness::run() {
       }
     }
     done_pulses_ += dut_->blocks_done;
+    pass_over_cycles_ += __builtin_popcount(dut_->readout_pass_over);
+    full_load_cycles_ += __builtin_popcount(dut_->load_queue_full);
     context_->timeInc(1);
     dut_->clk = 1;
     dut_->eval();
@@ -347,6 +357,14 @@ int Harness::run() {
     std::printf("ERROR blocks_done pulsed %u times for %u blocks\n", done_pulses_, received_);
     ++errors_;
   }
+  if (options_.expect_pass_over && pass_over_cycles_ == 0) {
+    std::printf("ERROR no read-out passed over a segment whose lanes were still draining\n");
+    ++errors_;
+  }
+  if (options_.expect_full_load && full_load_cycles_ == 0) {
+    std::printf("ERROR no bank loaded while four committed blocks waited for the output\n");
+    ++errors_;
+  }
   unsigned converged = 0;
   unsigned iterations = 0;
   for (const Block& block : blocks_) {
@@ -356,6 +374,8 @@ int Harness::run() {
   std::printf("%zu blocks, %u converged early, %u iterations, %lu cycles, engine blocks %u/%u, %u packed busy cycles\n",
               blocks_.size(), converged, iterations, static_cast<unsigned long>(cycle_), engine_blocks_[0],
               engine_blocks_[1], packed_cycles_);
+  std::printf("%u read-outs passed over a draining segment, %u load cycles with four committed blocks waiting\n",
+              pass_over_cycles_, full_load_cycles_);
   if (options_.measure) {
     const double span = static_cast<double>(last_eop_ - first_sop_);
     const double per_block = (busy_cycles_[0] + busy_cycles_[1]) / static_cast<double>(received_);
@@ -383,6 +403,8 @@ int main(int argc, char** argv) {
     else if (arg.rfind("--timeout=", 0) == 0) options.timeout = std::stoull(value("--timeout="));
     else if (arg.rfind("--progress-limit=", 0) == 0) options.progress_limit = std::stoull(value("--progress-limit="));
     else if (arg == "--measure") options.measure = true;
+    else if (arg == "--expect-pass-over") options.expect_pass_over = true;
+    else if (arg == "--expect-full-load") options.expect_full_load = true;
     else if (arg.rfind("--reset-at=", 0) == 0) options.reset_at = std::stoull(value("--reset-at="));
   }
   std::vector<Block> blocks = read_cases(options.cases);

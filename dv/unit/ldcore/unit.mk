@@ -29,16 +29,21 @@ $(LDCORE_BUILD)/%.cases: $(LDCORE_DIR)/%.spec $(LDCORE_DIR)/gen_cases.py
 	$(PYTHON) $(LDCORE_DIR)/gen_cases.py $< $@
 
 # The 384-lane model is built after the 128-lane runs, so that a planted fault they catch
-# costs one build. CI builds both beforehand. The third run holds the hard decisions back
-# so long that read-outs wait for lanes of the output buffer that are still draining.
+# costs one build. CI builds both beforehand. The third and fourth runs hold the hard
+# decisions back so long that read-outs wait for lanes of the output buffer that are still
+# draining. The fourth fails unless a read-out passes over such a segment and a bank loads
+# while four committed blocks wait.
 test-ldcore: $(LDCORE_BUILD)/lanes128/Vsfec_ldcore_tb \
-    $(LDCORE_BUILD)/narrow.cases $(LDCORE_BUILD)/wide.cases $(LDCORE_BUILD)/throughput.cases
+    $(LDCORE_BUILD)/narrow.cases $(LDCORE_BUILD)/drain.cases $(LDCORE_BUILD)/wide.cases \
+    $(LDCORE_BUILD)/throughput.cases
 	$(LDCORE_BUILD)/lanes128/Vsfec_ldcore_tb $(LDCORE_RUN) --cases=$(LDCORE_BUILD)/narrow.cases \
 	  --gap=0.2 --stall=0.3 --seed=3
 	$(LDCORE_BUILD)/lanes128/Vsfec_ldcore_tb $(LDCORE_RUN) --cases=$(LDCORE_BUILD)/narrow.cases \
 	  --gap=0.3 --stall=0.5 --seed=4 --reset-at=7001
 	$(LDCORE_BUILD)/lanes128/Vsfec_ldcore_tb $(LDCORE_RUN) --cases=$(LDCORE_BUILD)/narrow.cases \
 	  --gap=0 --stall=0.97 --seed=6
+	$(LDCORE_BUILD)/lanes128/Vsfec_ldcore_tb $(LDCORE_RUN) --cases=$(LDCORE_BUILD)/drain.cases \
+	  --gap=0 --stall=0.97 --seed=6 --expect-pass-over --expect-full-load
 	$(MAKE) --no-print-directory $(LDCORE_BUILD)/lanes384/Vsfec_ldcore_tb
 	$(LDCORE_BUILD)/lanes384/Vsfec_ldcore_tb $(LDCORE_RUN) --cases=$(LDCORE_BUILD)/wide.cases \
 	  --gap=0.1 --stall=0.2 --seed=5
