@@ -384,44 +384,68 @@ sfec_ldctl
   segment passes an iteration when all its own rows passed. At the end of an
   iteration the scheduler drains the pipeline when it is the last iteration or a
   segment with early termination could stop. Candidate segments are then read out
-  one at a time, lowest segment first. The segment's lanes of the output buffer are
-  claimed, ceil(K'/Z) systematic columns are read, and the CRC verdict commits the
-  block or discards it and resumes decoding.
-  In the last iteration every block is committed. The bank is released when no
-  segment is left.
+  one at a time. Each time the lowest candidate whose quarters of the output buffer
+  are free is chosen, so a segment whose quarters still drain does not hold back the
+  rest of its group. Nothing downstream depends on this order, because blocks leave
+  the engine in commit order. The segment's quarters are claimed, ceil(K'/Z)
+  systematic columns are read, and the CRC verdict commits the block or discards it
+  and resumes decoding. In the last iteration every block is committed. The bank is
+  released when no segment is left.
 - CRC (``sfec_ldctl_crc``). The read-out checks the CRC column-wide. The segment's
-  lanes are moved to lane 0 and masked past K', a constant XOR tree per polynomial
-  forms the column's remainder, and the state advances as state times x^Z plus the
-  column. x^Z is formed at set-up by square-and-multiply, one bit of Z a cycle.
-- Output buffer (``sfec_ldctl_out``). It holds 22 columns of all lanes in four
-  quarter-width 1R1W arrays, one for each quarter of the lanes, and a segment is
-  kept in the quarters its lanes occupy in the bank. An unpacked block takes all
-  four, a block packed two to a bank takes two (quarters 0 and 1, or 2 and 3) and a
-  block packed four takes one. The scheduler starts a read-out only when all the
-  segment's quarters are free. The read-out claims them, and the column, still at
-  lane 0 from the CRC unit, is written into them with one write enable per quarter.
-- A committed block joins a 4-entry queue, and blocks stream to ``sfec_tbcrc`` in
-  commit order, 64 bits a beat. Quarters outside the streaming block read as zero.
-  A commit into an empty queue starts its stream in the same cycle, so an unpacked
-  block drains exactly as with a single buffer. The quarters return to the free
-  pool after the block's last beat, or at once when the verdict discards it.
-- With packing, the segments of one bank therefore never wait on each other. A
-  Z = 96 read-out takes about 29 cycles (22 columns and the CRC verdict) and its
-  drain about 45 (33 beats and the turns of ``sfec_tbcrc`` between engines), so
-  with one buffer every later segment of a group waited for the drain before it. A
-  segment now waits only for the same lanes of the previous group, which drained
-  long before.
+  lanes are moved to lane 0, lanes past Z and bits past K' are cleared, a constant
+  XOR tree per polynomial forms the column's remainder, and the state advances as
+  state times x^Z plus the column. x^Z is formed at set-up by square-and-multiply,
+  one bit of Z a cycle.
+- Output buffer (``sfec_ldctl_out``). It holds 22 columns in four 1R1W arrays, one
+  per quarter of the lanes (96 lanes at 384). Segment k of a bank packed n to a
+  bank sits at lane k·Lanes/n and owns the quarters under its lanes, which are all
+  four unpacked, quarters 2k and 2k + 1 packed two, and quarter k packed four. At
+  ``SFEC_LANES`` = 32 no block is packed, and every block takes all four quarters of
+  8 lanes.
+- A segment whose first quarter is b writes lanes j·Lanes/4 to (j + 1)·Lanes/4 − 1
+  of the lane-0 column from the CRC unit into quarter b + j, with one write enable
+  per quarter. The drain reads the same quarters and places quarter b + j at lane
+  j·Lanes/4, so the column is again at lane 0. Quarters outside the streaming block
+  read as zero.
+- The scheduler asserts commit or discard in the cycle after the CRC verdict. A
+  commit pushes an entry into a 4-entry queue, and the entry holds its own copy of
+  Z, K', job tag, block index, iteration count, converged flag and quarters. A
+  discarded segment's quarters are free from the cycle after the discard.
+- Blocks stream to ``sfec_tbcrc`` in commit order, one at a time. A block leaves
+  the queue when its stream starts, and its fields stay in the stream registers
+  until its last beat. A commit starts its stream in the same cycle only when the
+  queue is empty and no block is streaming, so an unpacked block drains as it did
+  with a single buffer. Every queued or streaming block holds at least one quarter,
+  so the queue never fills.
+- A block is sent as its K' bits, lane 0 of column 0 first, packed without gaps
+  into ceil(K'/64) beats with the first bit in bit 63 and the last beat padded with
+  zeros. Below Z = 64 a beat gathers bits of several columns. Only the first
+  ceil(K'/Z) columns are fetched, so bits an earlier block left in the arrays never
+  reach the output. The block's quarters are free from the cycle after its last
+  beat is taken.
+- With packing, the segments of one bank never share storage, so each drains while
+  the next is read out. A Z = 96 read-out takes about 29 cycles (22 columns and the
+  CRC verdict) and its drain about 45 (33 beats and the turns of ``sfec_tbcrc``
+  between engines), so with one buffer every later segment of a group waited for
+  the drain before it. A segment now waits only for its own quarters while a block
+  of an earlier group still drains from them, and segments with free quarters are
+  read out meanwhile.
 - Four read-outs still cost about 116 cycles a group on top of the decode, because
   the CRC unit checks one segment at a time. In the Z = 96 retransmission run the
   engines then idle mostly while their next bank loads, with the TB table of
   ``sfec_tbcrc`` full for much of the run.
-- Each quarter array (22 x 96 bits at 384 lanes) is below the RAM wrapper's
-  macro threshold and is built from flops, where the single buffer took
-  register-file macros. The eight arrays of the two engines add about 11,000 um2
-  to ``sfec_ldctl`` at synthesis.
-- ``ENGINE0_BUSY`` and ``ENGINE1_BUSY`` count the cycles the scheduler is not idle,
-  except those in which a decoded block waits for its quarters of the output buffer
-  before its read-out. The dispatch still sees such an engine as busy.
+- Each quarter array (96 x 22 bits at 384 lanes) is below the RAM wrapper's limit of
+  4,096 bits and is built from flops, where the single buffer took register-file
+  macros. The eight arrays of the two engines add about 11,000 um2 to
+  ``sfec_ldctl`` at synthesis.
+- ``ENGINE0_BUSY`` and ``ENGINE1_BUSY`` count the cycles in which the scheduler is
+  not idle, up to and including the CRC verdict of the bank's last segment. Not
+  counted are the cycles in which the scheduler waits to select a read-out while no
+  candidate has free quarters. Such a wait ends with the cycle in which
+  ``sfec_tbcrc`` takes the last beat of a block holding the quarters. The next
+  cycle counts as busy, since the quarters are free and the read-out is selected,
+  and the first column is read one cycle later. The dispatch still sees a waiting
+  engine as busy.
 
 sfec_ldcore
 -----------
@@ -922,10 +946,12 @@ Common blocks
 RAMs
 ----
 
-Every RAM of this build but one is an ``sfec_ram_1r1w`` and maps to fakeregfile
-macros (a fakeregfile_128x64 holds 128 words of 64 bits). The polar LLR store is an
-``sfec_ram_1p`` on fakeram7 macros, because its fetch and its walk never overlap. The
-table gives width in bits and depth in words at 384 lanes.
+The RAMs of this build are ``sfec_ram_1r1w`` instances on fakeregfile macros (a
+fakeregfile_128x64 holds 128 words of 64 bits), with two exceptions. The polar LLR
+store is an ``sfec_ram_1p`` on fakeram7 macros, because its fetch and its walk never
+overlap. The quarter arrays of the hard-decision output are below the wrapper's limit
+of 4,096 bits and are built from flops. The table gives width in bits and depth in
+words at 384 lanes.
 
 .. list-table::
    :header-rows: 1
@@ -955,8 +981,8 @@ table gives width in bits and depth in words at 384 lanes.
      - 1 x 512 x 1,024
      - fakeregfile_128x64, 64
    * - hard-decision output (``sfec_ldctl_out``)
-     - 2 (one per engine) x 384 x 22
-     - fakeregfile_64x64, 6
+     - 8 (2 engines x 4 lane quarters) x 96 x 22
+     - none, flops
    * - LLR and APP banks (``sfec_ldcore_bank``)
      - 48 (2 engines x 2 banks x 12 groups) x 256 x 68
      - fakeregfile_128x64, 4

@@ -153,14 +153,20 @@ Global registers
      - 0
      - code blocks decoded by both engines
 
-An engine is busy in a cycle when it holds a block between the start of its first
-iteration and the end of its hard-decision read-out, except the cycles in which the
-decoded block waits for room in the output buffer. The output buffer of an engine is
-divided into four lane quarters, and a block needs the quarters its lanes occupy in
-the bank (all four unpacked, quarters 0 and 1 or 2 and 3 when packed two to a bank,
-one quarter when packed four). A quarter has room once every block read out into it
-earlier has either passed its last hard-decision beat to desegmentation or failed its
-early-termination CRC check and resumed decoding. A stalled engine is not busy.
+An LDPC engine decodes up to four code blocks of the same base graph, Z and
+``max_iter`` together, four when Z is at most 96 and two when Z is at most 192. When a block may stop, its hard decisions are read out of the
+engine, and the read-out ends at the block's CRC verdict. The hard decisions then wait
+in the engine's output buffer until desegmentation has taken the block's last 64-bit
+beat. A read-out needs room in that buffer in proportion to the block's lanes (all of
+it, a half or a quarter). The room is held from the start of the read-out up to and
+including the cycle of the block's last beat. When the check fails and decoding
+resumes, the room is released without a beat, and no waiting block needs it.
+
+An engine is busy from the first cycle of its blocks' first iteration up to and
+including the cycle of the CRC verdict on the last of them. It is not busy from the
+first cycle in which blocks wait for a read-out and none of them has room, up to and
+including the cycle of the last beat that frees room for one of them. A stalled
+engine is not busy.
 
 Ring registers
 ~~~~~~~~~~~~~~

@@ -515,7 +515,8 @@ from ``sfec_chk_ring_order``.
      - stream handshakes, loads only into a bank the load path owns, the engine taking
        only a full bank and decoding and releasing only its own, never two banks of an
        engine decoding, iteration counts between 1 and the block's limit, a read-out
-       started only with room in the output buffer, claims only of free lane quarters,
+       started only with room in the output buffer, a read-out of the lowest candidate
+       segment whose lane quarters are free, claims only of free lane quarters,
        read-out columns only into the claimed quarters and never into a draining one,
        commit or discard only after the CRC verdict, no commit lost at a full output
        queue, and no more queued blocks than quarters held
@@ -906,9 +907,11 @@ Test targets
    * - ``test-harq``
      - ``sfec_harq`` alone, with its throughput bound
    * - ``test-ldcore``
-     - ``sfec_ldctl`` and both engines against the model's decoder, one run with the
+     - ``sfec_ldctl`` and both engines against the model's decoder, two runs with the
        hard-decision output stalled 97% of cycles so that read-outs wait for output
-       buffer lanes still in use
+       buffer lanes still in use. The second (``drain.spec``, groups of four at Z = 32)
+       fails unless a read-out passes over a segment whose lanes still drain and a
+       bank loads while four committed blocks wait
    * - ``test-top-regs``
      - register reset values, field masks, read-only and write-only behaviour, SLVERR
        on unmapped addresses, ignored address bits, the cycle counter and its clear,
