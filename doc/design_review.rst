@@ -162,8 +162,8 @@ Tests named ``test-top-*`` are top-level tests (``make test``).
        fetch takes the command, and the stored values are read from that copy across
        jobs and for combine-only jobs once the interlock and poison checks pass.
      - ``test-top-throughput-retx1`` and ``test-top-throughput-combine`` (97.8% and
-       97.7% busy), ``test-top-throughput-z96`` (95% busy) and
-       ``test-top-throughput-z192`` (96% and 98% busy).
+       97.7% busy), ``test-top-throughput-z96`` (95.2% and 95.0% busy) and
+       ``test-top-throughput-z192`` (97.5% and 95.6% busy).
    * - H-4
      - A write-back job J is decided in the cycle after an older entry A over its
        region is released. J keeps A's tag in its blocker set. Sixteen jobs later N
