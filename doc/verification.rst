@@ -579,7 +579,12 @@ from ``sfec_chk_ring_order``.
    * - ``sfec_ldctl_chk``
      - stream handshakes, loads only into a bank the load path owns, the engine taking
        only a full bank and decoding and releasing only its own, never two banks of an
-       engine decoding, iteration counts between 1 and the block's limit
+       engine decoding, iteration counts between 1 and the block's limit, a read-out
+       started only with room in the output buffer, a read-out of the lowest candidate
+       segment whose lane quarters are free, claims only of free lane quarters,
+       read-out columns only into the claimed quarters and never into a draining one,
+       commit or discard only after the CRC verdict, no commit lost at a full output
+       queue, and no more queued blocks than quarters held
    * - ``sfec_ldcore_chk``
      - no read of a column until five cycles after its write command or while its write
        is pending, every write preceded by a read of its column, no load into the bank
@@ -967,7 +972,11 @@ Test targets
    * - ``test-harq``
      - ``sfec_harq`` alone, with its throughput bound
    * - ``test-ldcore``
-     - ``sfec_ldctl`` and both engines against the model's decoder
+     - ``sfec_ldctl`` and both engines against the model's decoder, two runs with the
+       hard-decision output stalled 97% of cycles so that read-outs wait for output
+       buffer lanes still in use. The second (``drain.spec``, groups of four at Z = 32)
+       fails unless a read-out passes over a segment whose lanes still drain and a
+       bank loads while four committed blocks wait
    * - ``test-top-regs``
      - register reset values, field masks, read-only and write-only behaviour, SLVERR
        on unmapped addresses, ignored address bits, the cycle counter and its clear,

@@ -40,9 +40,9 @@ module sfec_ldctl_engine
   logic     [      KWidth-1:0] k_prime;
   logic                        readout_start;
   logic     [SegmentWidth-1:0] readout_segment;
+  logic     [ MaxSegments-1:0] segment_room;
   logic                        crc_done;
   logic                        crc_pass;
-  logic                        out_free;
   logic                        commit;
   logic                        discard;
   job_tag_t                    result_job;
@@ -89,7 +89,7 @@ module sfec_ldctl_engine
       .readout_start    (readout_start),
       .crc_done         (crc_done),
       .crc_pass         (crc_pass),
-      .out_free         (out_free),
+      .segment_room     (segment_room),
       .commit           (commit),
       .discard          (discard),
       .result_job       (result_job),
@@ -135,8 +135,10 @@ module sfec_ldctl_engine
       .column_valid (column_valid),
       .column_index (column_index),
       .column_bits  (column_bits),
-      .free         (out_free),
+      .pack         (eng.pack),
+      .segment_room (segment_room),
       .claim        (readout_start),
+      .claim_segment(readout_segment),
       .commit       (commit),
       .discard      (discard),
       .z            (eng.z),

@@ -47,7 +47,7 @@ module sfec_ldctl_sched
     output logic                          readout_start,
     input  logic                          crc_done,
     input  logic                          crc_pass,
-    input  logic                          out_free,
+    input  logic       [ MaxSegments-1:0] segment_room,
     output logic                          commit,
     output logic                          discard,
     output job_tag_t                      result_job,
@@ -86,10 +86,13 @@ module sfec_ldctl_sched
   logic         [  IterWidth-1:0] max_iter;
   segment_cmd_t [MaxSegments-1:0] segment;
   logic         [MaxSegments-1:0] active;
+  logic                           selecting;
+  logic                           out_free;
 
   assign block_take = (state == SCHED_IDLE) && block_valid;
   assign busy = (state != SCHED_IDLE);
-  assign working = busy && !((state == SCHED_SELECT) && !out_free);
+  assign selecting = (state == SCHED_SELECT);
+  assign working = busy && !(selecting && !out_free);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -345,8 +348,8 @@ module sfec_ldctl_sched
   // ITERATION END
   // After the last read of an iteration the engine pauses unless every running block with
   // early termination already has a failing row in it, so that a converged block is read out
-  // before the next iteration writes to it. The output buffer is claimed before a read-out
-  // starts, so the read-out never waits on it.
+  // before the next iteration writes to it. The segment's lanes of the output buffer are
+  // claimed before a read-out starts, so the read-out never waits on them.
   logic [IterWidth-1:0] drain_iteration;
   logic [MaxSegments-1:0] may_stop;
   logic [MaxSegments-1:0] early_term;
@@ -355,7 +358,9 @@ module sfec_ldctl_sched
   logic final_iteration;
   logic [MaxSegments-1:0] candidates;
   logic [MaxSegments-1:0] checked;
+  logic [MaxSegments-1:0] free_candidates;
   logic [MaxSegments-1:0] candidate_first;
+  logic [MaxSegments-1:0] readout_mask;
   logic [SegmentWidth-1:0] candidate_index;
   logic [ColumnWidth-1:0] readout_next;
   logic [KWidth-1:0] readout_left;
@@ -370,9 +375,12 @@ module sfec_ldctl_sched
     end
   end
 
-  // Lowest pending candidate
+  // Lowest candidate with free quarters
+  // A segment whose quarters still drain is passed over, so the rest of its group need
+  // not wait behind it. Blocks still leave the engine in commit order.
   always_comb begin
-    candidate_first = candidates & ~(candidates - 1'b1);
+    free_candidates = candidates & segment_room;
+    candidate_first = free_candidates & ~(free_candidates - 1'b1);
     candidate_index = '0;
     for (int unsigned index = 0; index < MaxSegments; index++) begin
       if (candidate_first[index]) begin
@@ -386,6 +394,8 @@ module sfec_ldctl_sched
   assign final_iteration = (drain_iteration == max_iter);
   assign readout_last = (readout_left <= KWidth'(z));
   assign readout_issue = (state == SCHED_READOUT);
+  assign out_free = (free_candidates != '0);
+  assign readout_mask = MaxSegments'(1'b1) << readout_segment;
   assign readout_column = readout_next;
   assign verdict_commit = (checked[readout_segment] && crc_pass) || final_iteration;
 
@@ -474,9 +484,9 @@ module sfec_ldctl_sched
             end else begin
               discard <= 1'b1;
             end
-            if ((candidates & ~candidate_first) != '0) begin
+            if ((candidates & ~readout_mask) != '0) begin
               state <= SCHED_SELECT;
-            end else if ((active & ~(verdict_commit ? candidate_first : '0)) == '0) begin
+            end else if ((active & ~(verdict_commit ? readout_mask : '0)) == '0) begin
               state         <= SCHED_IDLE;
               release_valid <= 1'b1;
               release_bank  <= decode_bank;
