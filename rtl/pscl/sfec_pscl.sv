@@ -2,11 +2,35 @@
 module sfec_pscl
   import sfec_pkg::*;
   import sfec_pscl_pkg::*;
-(
+#(
+    parameter int unsigned Lanes    = DefaultLanes,    // processing elements per path
+    parameter int unsigned MaxLog2N = DefaultMaxLog2N
+) (
     input logic                 clk,
     input logic                 rst_n,
           sfec_polar_if.decoder pol
 );
+
+  localparam int unsigned WordWidth = $clog2(Lanes);
+  localparam int unsigned NodeWidth = MaxLog2N;
+  localparam int unsigned ChannelWordWidth = MaxLog2N - WordWidth;
+  localparam int unsigned LlrRamAddrWidth = MaxLog2N - WordWidth;
+  localparam int unsigned ReadWordWidth = MaxLog2N - WordWidth - 1;
+  localparam int unsigned BetaBits = 1 << (MaxLog2N - 1);
+  localparam int unsigned TreeStages = MaxLog2N;
+  localparam int unsigned LeftStages = MaxLog2N - 1;
+  localparam int unsigned StreamWordWidth = MaxLog2N - ResultIndexWidth;
+  localparam int unsigned StreamWords = 1 << StreamWordWidth;
+
+  // SIZE CHECKS
+  if ((Lanes & (Lanes - 1)) != 0 || Lanes < 8 || Lanes > PolarResultBits) begin : g_lanes_check
+    $error("Lanes must be a power of two from 8 to %0d", PolarResultBits);
+  end
+
+  if (MaxLog2N > PolarMaxLog2N || MaxLog2N < WordWidth + 2 || MaxLog2N < ResultIndexWidth + 1)
+  begin : g_size_check
+    $error("MaxLog2N must be at least log2(Lanes) + 2 and 7, and at most %0d", PolarMaxLog2N);
+  end
 
   // INPUT BUFFERS
   logic                                           decode_ready;
@@ -21,7 +45,10 @@ module sfec_pscl
   logic      [ChannelWordWidth-1:0]               channel_word;
   logic      [           Lanes-1:0][LlrWidth-1:0] channel_data;
 
-  sfec_pscl_load u_load (
+  sfec_pscl_load #(
+      .Lanes   (Lanes),
+      .MaxLog2N(MaxLog2N)
+  ) u_load (
       .clk           (clk),
       .rst_n         (rst_n),
       .in_valid      (pol.in_valid),
@@ -47,7 +74,7 @@ module sfec_pscl
   logic                               flop_op;
   logic                               read_hold;
   logic         [LlrRamAddrWidth-1:0] read_address;
-  logic         [                2:0] read_word;
+  logic         [  ReadWordWidth-1:0] read_word;
   logic         [     StageWidth-1:0] op_stage;
   pe_mode_e                           op_mode;
   logic                               cost_clear;
@@ -71,79 +98,91 @@ module sfec_pscl
   logic                               end_start;
   logic                               end_done;
 
-  sfec_pscl_walk u_walk (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .decode_ready   (decode_ready),
-      .decode_log2_n  (decode_cw.log2_n),
-      .decode_has_pc  (decode_cw.has_pc),
-      .decode_release (decode_release),
-      .class_stage    (class_stage),
-      .class_node     (class_node),
-      .class_frozen   (class_frozen),
-      .class_info     (class_info),
-      .begin_decode   (begin_decode),
-      .flop_op        (flop_op),
-      .read_valid     (read_valid),
-      .read_channel   (read_channel),
-      .read_hold      (read_hold),
-      .read_address   (read_address),
-      .channel_word   (channel_word),
-      .read_word      (read_word),
-      .op_stage       (op_stage),
-      .op_mode        (op_mode),
-      .cost_clear     (cost_clear),
-      .llr_own        (llr_own),
-      .update         (update),
-      .update_kind    (update_kind),
-      .update_rotation(update_rotation),
-      .update_step    (update_step),
-      .update_busy    (update_busy),
-      .update_commit  (update_commit),
-      .rate1_start    (rate1_start),
-      .order_count    (order_count),
-      .rate1_end      (rate1_end),
-      .beta_zero      (beta_zero),
-      .store_left     (store_left),
-      .combine        (combine),
-      .node_stage     (node_stage),
-      .append         (append),
-      .append_stage   (append_stage),
-      .flush          (flush),
-      .end_start      (end_start),
-      .end_done       (end_done)
+  logic                               memory_read_next;
+
+  sfec_pscl_walk #(
+      .Lanes   (Lanes),
+      .MaxLog2N(MaxLog2N)
+  ) u_walk (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .decode_ready    (decode_ready),
+      .decode_log2_n   (decode_cw.log2_n),
+      .decode_has_pc   (decode_cw.has_pc),
+      .decode_release  (decode_release),
+      .class_stage     (class_stage),
+      .class_node      (class_node),
+      .class_frozen    (class_frozen),
+      .class_info      (class_info),
+      .begin_decode    (begin_decode),
+      .flop_op         (flop_op),
+      .read_valid      (read_valid),
+      .read_channel    (read_channel),
+      .read_hold       (read_hold),
+      .read_address    (read_address),
+      .memory_read_next(memory_read_next),
+      .channel_word    (channel_word),
+      .read_word       (read_word),
+      .op_stage        (op_stage),
+      .op_mode         (op_mode),
+      .cost_clear      (cost_clear),
+      .llr_own         (llr_own),
+      .update          (update),
+      .update_kind     (update_kind),
+      .update_rotation (update_rotation),
+      .update_step     (update_step),
+      .update_busy     (update_busy),
+      .update_commit   (update_commit),
+      .rate1_start     (rate1_start),
+      .order_count     (order_count),
+      .rate1_end       (rate1_end),
+      .beta_zero       (beta_zero),
+      .store_left      (store_left),
+      .combine         (combine),
+      .node_stage      (node_stage),
+      .append          (append),
+      .append_stage    (append_stage),
+      .flush           (flush),
+      .end_start       (end_start),
+      .end_done        (end_done)
   );
 
   // TREE LLRS
-  llr_pointers_t                llr_pointer[Paths];
-  logic          [BetaBits-1:0] beta       [Paths];
-  llr_word_t                    node_llr   [Paths];
-  cost_t                        node_cost  [Paths];
+  logic      [TreeStages-1:0][PathWidth-1:0] llr_pointer[Paths];
+  logic      [  BetaBits-1:0]                beta       [Paths];
+  tree_llr_t [     Lanes-1:0]                node_llr   [Paths];
+  cost_t                                     node_cost  [Paths];
 
-  sfec_pscl_llr u_llr (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .flop_op     (flop_op),
-      .read_valid  (read_valid),
-      .read_channel(read_channel),
-      .read_hold   (read_hold),
-      .read_address(read_address),
-      .read_word   (read_word),
-      .op_stage    (op_stage),
-      .op_mode     (op_mode),
-      .llr_pointer (llr_pointer),
-      .beta        (beta),
-      .channel_data(channel_data),
-      .cost_clear  (cost_clear),
-      .node_llr    (node_llr),
-      .node_cost   (node_cost)
+  sfec_pscl_llr #(
+      .Lanes   (Lanes),
+      .MaxLog2N(MaxLog2N)
+  ) u_llr (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flop_op         (flop_op),
+      .read_valid      (read_valid),
+      .read_channel    (read_channel),
+      .read_hold       (read_hold),
+      .read_address    (read_address),
+      .memory_read_next(memory_read_next),
+      .read_word       (read_word),
+      .op_stage        (op_stage),
+      .op_mode         (op_mode),
+      .llr_pointer     (llr_pointer),
+      .beta            (beta),
+      .channel_data    (channel_data),
+      .cost_clear      (cost_clear),
+      .node_llr        (node_llr),
+      .node_cost       (node_cost)
   );
 
   // RATE-1 ORDER
   logic       [WordWidth-1:0] order_position [Paths][FlipSteps];
   magnitude_t                 order_magnitude[Paths][FlipSteps];
 
-  sfec_pscl_order u_order (
+  sfec_pscl_order #(
+      .Lanes(Lanes)
+  ) u_order (
       .clk            (clk),
       .rst_n          (rst_n),
       .start          (rate1_start),
@@ -155,20 +194,23 @@ module sfec_pscl
   );
 
   // PATHS
-  logic                                   bit_valid;
-  logic             [          Paths-1:0] bit_value;
-  logic             [ PathCountWidth-1:0] path_count;
-  metric_t                                path_metric    [Paths];
-  left_pointers_t                         left_pointer   [Paths];
-  stream_pointers_t                       stream_pointer [Paths];
-  path_t                                  path_origin    [Paths];
-  logic             [      FlipSteps-1:0] path_flips     [Paths];
-  logic             [  PolarPosWidth-1:0] info_count;
-  logic                                   stream_write;
-  logic             [StreamWordWidth-1:0] stream_address;
-  logic             [PolarResultBits-1:0] stream_data    [Paths];
+  logic                                         bit_valid;
+  logic    [          Paths-1:0]                bit_value;
+  logic    [ PathCountWidth-1:0]                path_count;
+  metric_t                                      path_metric    [Paths];
+  logic    [     LeftStages-1:0][PathWidth-1:0] left_pointer   [Paths];
+  logic    [    StreamWords-1:0][PathWidth-1:0] stream_pointer [Paths];
+  path_t                                        path_origin    [Paths];
+  logic    [      FlipSteps-1:0]                path_flips     [Paths];
+  logic    [  PolarPosWidth-1:0]                info_count;
+  logic                                         stream_write;
+  logic    [StreamWordWidth-1:0]                stream_address;
+  logic    [PolarResultBits-1:0]                stream_data    [Paths];
 
-  sfec_pscl_paths u_paths (
+  sfec_pscl_paths #(
+      .Lanes   (Lanes),
+      .MaxLog2N(MaxLog2N)
+  ) u_paths (
       .clk            (clk),
       .rst_n          (rst_n),
       .begin_decode   (begin_decode),
@@ -206,7 +248,10 @@ module sfec_pscl
   );
 
   // PARTIAL SUMS
-  sfec_pscl_beta u_beta (
+  sfec_pscl_beta #(
+      .Lanes   (Lanes),
+      .MaxLog2N(MaxLog2N)
+  ) u_beta (
       .clk           (clk),
       .beta_zero     (beta_zero),
       .bit_valid     (bit_valid),
@@ -224,7 +269,9 @@ module sfec_pscl
   );
 
   // RESULT
-  sfec_pscl_out u_out (
+  sfec_pscl_out #(
+      .MaxLog2N(MaxLog2N)
+  ) u_out (
       .clk           (clk),
       .rst_n         (rst_n),
       .stream_write  (stream_write),

@@ -2,21 +2,27 @@
 module sfec_pscl_beta
   import sfec_pkg::*;
   import sfec_pscl_pkg::*;
-(
-    input  logic                            clk,
-    input  logic                            beta_zero,
-    input  logic                            bit_valid,
-    input  logic           [     Paths-1:0] bit_value,
-    input  logic                            rate1_end,
-    input  logic                            store_left,
-    input  logic                            combine,
-    input  logic           [StageWidth-1:0] stage,
-    input  left_pointers_t                  left_pointer  [Paths],
-    input  path_t                           path_origin   [Paths],
-    input  logic           [ FlipSteps-1:0] path_flips    [Paths],
-    input  logic           [ WordWidth-1:0] order_position[Paths][FlipSteps],
-    input  llr_word_t                       node_llr      [Paths],
-    output logic           [  BetaBits-1:0] beta          [Paths]
+#(
+    parameter  int unsigned Lanes      = DefaultLanes,
+    parameter  int unsigned MaxLog2N   = DefaultMaxLog2N,
+    localparam int unsigned WordWidth  = $clog2(Lanes),
+    localparam int unsigned LeftStages = MaxLog2N - 1,
+    localparam int unsigned BetaBits   = 1 << (MaxLog2N - 1)
+) (
+    input  logic                                      clk,
+    input  logic                                      beta_zero,
+    input  logic                                      bit_valid,
+    input  logic      [     Paths-1:0]                bit_value,
+    input  logic                                      rate1_end,
+    input  logic                                      store_left,
+    input  logic                                      combine,
+    input  logic      [StageWidth-1:0]                stage,
+    input  logic      [LeftStages-1:0][PathWidth-1:0] left_pointer  [Paths],
+    input  path_t                                     path_origin   [Paths],
+    input  logic      [ FlipSteps-1:0]                path_flips    [Paths],
+    input  logic      [ WordWidth-1:0]                order_position[Paths][FlipSteps],
+    input  tree_llr_t [     Lanes-1:0]                node_llr      [Paths],
+    output logic      [  BetaBits-1:0]                beta          [Paths]
 );
 
   localparam int unsigned BetaIndexWidth = $clog2(BetaBits);

@@ -2,43 +2,51 @@
 module sfec_pscl_chk
   import sfec_pkg::*;
   import sfec_pscl_pkg::*;
-(
-    input logic                                                    clk,
-    input logic                                                    rst_n,
-    input logic                                                    in_valid,
-    input logic                                                    in_ready,
-    input polar_cw_t                                               in_cw,
-    input logic             [PolarBeatPositions-1:0][LlrWidth-1:0] in_llr,
-    input polar_kind_e      [PolarBeatPositions-1:0]               in_kind,
-    input logic                                                    in_last,
-    input logic                                                    out_valid,
-    input logic                                                    out_ready,
-    input logic             [   PolarResultBits-1:0]               out_bits,
-    input logic                                                    out_last,
-    input logic                                                    out_crc_ok,
-    input metric_t                                                 out_metric,
-    input logic             [                   3:0]               out_crc_paths,
-    input logic             [     PolarPosWidth-1:0]               decode_info_bits,
-    input logic             [    PathCountWidth-1:0]               path_count,
-    input metric_t                                                 path_metric      [Paths],
-    input llr_pointers_t                                           llr_pointer      [Paths],
-    input left_pointers_t                                          left_pointer     [Paths],
-    input stream_pointers_t                                        stream_pointer   [Paths],
-    input logic                                                    update,
-    input update_kind_e                                            update_kind,
-    input logic             [         StepWidth-1:0]               update_step,
-    input logic                                                    update_busy,
-    input logic                                                    update_commit,
-    input logic                                                    commit_fork,
-    input logic             [             Paths-1:0]               survivor_valid,
-    input logic             [    CandidateWidth-1:0]               survivor_source  [Paths],
-    input logic             [           StepWidth:0]               order_count,
-    input logic                                                    flop_op,
-    input logic                                                    data_compute,
-    input logic                                                    ram_read,
-    input logic             [   LlrRamAddrWidth-1:0]               ram_read_address,
-    input logic                                                    ram_write,
-    input logic             [   LlrRamAddrWidth-1:0]               ram_write_address
+#(
+    parameter  int unsigned Lanes           = DefaultLanes,
+    parameter  int unsigned MaxLog2N        = DefaultMaxLog2N,
+    localparam int unsigned LlrRamAddrWidth = MaxLog2N - unsigned'($clog2(Lanes)),
+    localparam int unsigned TreeStages      = MaxLog2N,
+    localparam int unsigned LeftStages      = MaxLog2N - 1,
+    localparam int unsigned StreamWords     = 1 << (MaxLog2N - ResultIndexWidth)
+) (
+    input logic                                                 clk,
+    input logic                                                 rst_n,
+    input logic                                                 in_valid,
+    input logic                                                 in_ready,
+    input polar_cw_t                                            in_cw,
+    input logic         [PolarBeatPositions-1:0][ LlrWidth-1:0] in_llr,
+    input polar_kind_e  [PolarBeatPositions-1:0]                in_kind,
+    input logic                                                 in_last,
+    input logic                                                 out_valid,
+    input logic                                                 out_ready,
+    input logic         [   PolarResultBits-1:0]                out_bits,
+    input logic                                                 out_last,
+    input logic                                                 out_crc_ok,
+    input metric_t                                              out_metric,
+    input logic         [                   3:0]                out_crc_paths,
+    input logic         [     PolarPosWidth-1:0]                decode_info_bits,
+    input logic         [    PathCountWidth-1:0]                path_count,
+    input metric_t                                              path_metric      [Paths],
+    input logic         [        TreeStages-1:0][PathWidth-1:0] llr_pointer      [Paths],
+    input logic         [        LeftStages-1:0][PathWidth-1:0] left_pointer     [Paths],
+    input logic         [       StreamWords-1:0][PathWidth-1:0] stream_pointer   [Paths],
+    input logic                                                 update,
+    input update_kind_e                                         update_kind,
+    input logic         [         StepWidth-1:0]                update_step,
+    input logic                                                 update_busy,
+    input logic                                                 update_commit,
+    input logic                                                 commit_fork,
+    input logic         [             Paths-1:0]                survivor_valid,
+    input logic         [    CandidateWidth-1:0]                survivor_source  [Paths],
+    input logic         [           StepWidth:0]                order_count,
+    input logic                                                 flop_op,
+    input logic                                                 data_compute,
+    input logic                                                 ram_read,
+    input logic                                                 ram_read_early,
+    input logic         [   LlrRamAddrWidth-1:0]                ram_read_address,
+    input logic                                                 ram_write,
+    input logic         [   LlrRamAddrWidth-1:0]                ram_write_address
 );
 
   // HANDSHAKES
@@ -63,19 +71,20 @@ module sfec_pscl_chk
   );
 
   // BEAT COUNTS
-  localparam int unsigned BeatWidth = PolarMaxLog2N - unsigned'($clog2(PolarBeatPositions)) + 1;
+  localparam int unsigned BeatWidth = MaxLog2N - unsigned'($clog2(PolarBeatPositions)) + 1;
+  localparam int unsigned OutBeatWidth = MaxLog2N - ResultIndexWidth + 1;
 
-  logic      [    BeatWidth-1:0] in_beat;
-  logic      [StreamWordWidth:0] out_beat;
-  polar_cw_t                     first_cw;
-  logic      [    BeatWidth-1:0] in_beats;
-  logic      [StreamWordWidth:0] out_beats;
+  logic      [   BeatWidth-1:0] in_beat;
+  logic      [OutBeatWidth-1:0] out_beat;
+  polar_cw_t                    first_cw;
+  logic      [   BeatWidth-1:0] in_beats;
+  logic      [OutBeatWidth-1:0] out_beats;
 
   assign in_beats = BeatWidth'((PolarPosWidth'(1'b1) << in_cw.log2_n) >> $clog2(
       PolarBeatPositions
   ));
-  assign out_beats = (StreamWordWidth + 1)'((decode_info_bits + PolarPosWidth'(PolarResultBits - 1)) >>
-                                            WordWidth);
+  assign out_beats = OutBeatWidth'((decode_info_bits + PolarPosWidth'(PolarResultBits - 1)) >>
+                                   ResultIndexWidth);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -106,8 +115,8 @@ module sfec_pscl_chk
 
   a_in_size_supported :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid |-> (in_cw.log2_n >= 4'd5) && (in_cw.log2_n <= 4'(PolarMaxLog2N)))
-  else $error("codeword size outside 32 to 1,024");
+      in_valid |-> (in_cw.log2_n >= 4'd5) && (in_cw.log2_n <= 4'(MaxLog2N)))
+  else $error("codeword size outside 32 to %0d", 1 << MaxLog2N);
 
   a_out_last_on_final_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -189,6 +198,10 @@ module sfec_pscl_chk
   assert property (@(posedge clk) disable iff (!rst_n) !(flop_op && data_compute))
   else $error("two operations computed in one cycle");
 
+  a_read_enable_early :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_read_early == ram_read)
+  else $error("path-memory read enable register differs from the walk's read");
+
   a_read_after_write :
   assert property (@(posedge clk) disable iff (!rst_n)
       ram_read && ram_write |-> ram_read_address != ram_write_address)
@@ -202,7 +215,10 @@ module sfec_pscl_chk
 
 endmodule
 
-bind sfec_pscl sfec_pscl_chk u_pscl_chk (
+bind sfec_pscl sfec_pscl_chk #(
+    .Lanes   (Lanes),
+    .MaxLog2N(MaxLog2N)
+) u_pscl_chk (
     .clk              (clk),
     .rst_n            (rst_n),
     .in_valid         (pol.in_valid),
@@ -236,7 +252,8 @@ bind sfec_pscl sfec_pscl_chk u_pscl_chk (
     .flop_op          (flop_op),
     .data_compute     (u_llr.data_valid && !u_llr.data_hold),
     .ram_read         (read_valid && !read_channel),
+    .ram_read_early   (u_llr.g_group[0].group_read),
     .ram_read_address (read_address),
-    .ram_write        (u_llr.write_valid),
-    .ram_write_address(u_llr.write_address)
+    .ram_write        (u_llr.g_group[0].group_write),
+    .ram_write_address(u_llr.g_group[0].group_write_address)
 );

@@ -2,34 +2,47 @@
 module sfec_pscl_llr
   import sfec_pkg::*;
   import sfec_pscl_pkg::*;
-(
-    input  logic                                              clk,
-    input  logic                                              rst_n,
-    input  logic                                              flop_op,
-    input  logic                                              read_valid,
-    input  logic                                              read_channel,
-    input  logic                                              read_hold,
-    input  logic          [LlrRamAddrWidth-1:0]               read_address,
-    input  logic          [                2:0]               read_word,
-    input  logic          [     StageWidth-1:0]               op_stage,
-    input  pe_mode_e                                          op_mode,
-    input  llr_pointers_t                                     llr_pointer [Paths],
-    input  logic          [       BetaBits-1:0]               beta        [Paths],
-    input  logic          [          Lanes-1:0][LlrWidth-1:0] channel_data,
-    input  logic                                              cost_clear,
-    output llr_word_t                                         node_llr    [Paths],
-    output cost_t                                             node_cost   [Paths]
+#(
+    parameter  int unsigned Lanes           = DefaultLanes,
+    parameter  int unsigned MaxLog2N        = DefaultMaxLog2N,
+    localparam int unsigned LlrRamAddrWidth = MaxLog2N - unsigned'($clog2(Lanes)),
+    localparam int unsigned ReadWordWidth   = MaxLog2N - unsigned'($clog2(Lanes)) - 1,
+    localparam int unsigned TreeStages      = MaxLog2N,
+    localparam int unsigned BetaBits        = 1 << (MaxLog2N - 1)
+) (
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  logic                                           flop_op,
+    input  logic                                           read_valid,
+    input  logic                                           read_channel,
+    input  logic                                           read_hold,
+    input  logic      [LlrRamAddrWidth-1:0]                read_address,
+    input  logic                                           memory_read_next,
+    input  logic      [  ReadWordWidth-1:0]                read_word,
+    input  logic      [     StageWidth-1:0]                op_stage,
+    input  pe_mode_e                                       op_mode,
+    input  logic      [     TreeStages-1:0][PathWidth-1:0] llr_pointer     [Paths],
+    input  logic      [       BetaBits-1:0]                beta            [Paths],
+    input  logic      [          Lanes-1:0][ LlrWidth-1:0] channel_data,
+    input  logic                                           cost_clear,
+    output tree_llr_t [          Lanes-1:0]                node_llr        [Paths],
+    output cost_t                                          node_cost       [Paths]
 );
 
+  localparam int unsigned WordWidth = $clog2(Lanes);
+  localparam int unsigned FlopStages = WordWidth;  // nodes of fewer than Lanes LLRs
+  localparam int unsigned LlrRamDepth = 1 << LlrRamAddrWidth;
+
+  typedef tree_llr_t [Lanes-1:0] llr_word_t;
   typedef logic [Lanes*PolarTreeLlrWidth-1:0] llr_bits_t;
 
   // READ TAGS
-  logic                      data_valid;
-  logic                      data_channel;
-  logic                      data_hold;
-  logic     [           2:0] data_word;
-  logic     [StageWidth-1:0] data_stage;
-  pe_mode_e                  data_mode;
+  logic                         data_valid;
+  logic                         data_channel;
+  logic                         data_hold;
+  logic     [ReadWordWidth-1:0] data_word;
+  logic     [   StageWidth-1:0] data_stage;
+  pe_mode_e                     data_mode;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -51,13 +64,21 @@ module sfec_pscl_llr
 
   // PATH MEMORY
   // Every path writes its own slot at one common address, so the eight slots share one
-  // wide memory. Stages 6 to 9 live here.
-  logic                                          write_valid;
-  logic      [              LlrRamAddrWidth-1:0] write_address;
-  llr_word_t                                     write_data    [Paths];
-  llr_word_t                                     ram_data      [Paths];
-  logic      [Paths*Lanes*PolarTreeLlrWidth-1:0] ram_write_bus;
-  logic      [Paths*Lanes*PolarTreeLlrWidth-1:0] ram_read_bus;
+  // wide memory, nodes of Lanes LLRs and more. The memory is split into groups of tiles, and
+  // each group has its own copies of the enable and address registers. The copies are
+  // kept, because synthesis would merge them into one register driving every tile. The
+  // read enable copies take the walk's value for the next cycle, so reads keep their cycle.
+  localparam int unsigned MemoryBits = Paths * Lanes * PolarTreeLlrWidth;
+  localparam int unsigned TileBits = 46;  // register-file tile the wrapper picks for this shape
+  localparam int unsigned GroupLimit = 10;  // tiles per group
+  localparam int unsigned Tiles = (MemoryBits + TileBits - 1) / TileBits;
+  localparam int unsigned Groups = (Tiles + GroupLimit - 1) / GroupLimit;
+  localparam int unsigned GroupBits = TileBits * ((Tiles + Groups - 1) / Groups);
+
+  llr_word_t                  write_data    [Paths];
+  llr_word_t                  ram_data      [Paths];
+  logic      [MemoryBits-1:0] ram_write_bus;
+  logic      [MemoryBits-1:0] ram_read_bus;
 
   always_comb begin
     for (int unsigned slot = 0; slot < Paths; slot++) begin
@@ -67,34 +88,21 @@ module sfec_pscl_llr
     end
   end
 
-  sfec_ram_1r1w #(
-      .Width(Paths * Lanes * PolarTreeLlrWidth),
-      .Depth(LlrRamDepth)
-  ) u_path_memory (
-      .clk  (clk),
-      .we   (write_valid),
-      .waddr(write_address),
-      .wdata(ram_write_bus),
-      .re   (read_valid && !read_channel),
-      .raddr(read_address),
-      .rdata(ram_read_bus)
-  );
-
   // SOURCE SELECT
-  logic      [StageWidth-1:0] compute_stage;
-  pe_mode_e                   compute_mode;
-  logic      [           2:0] compute_word;
-  logic                       compute_valid;
-  logic                       compute_split;
-  logic      [StageWidth-1:0] parent_stage;
-  llr_word_t                  channel_word;
-  llr_word_t                  flop_view     [FlopStages] [Paths];
-  llr_word_t                  source        [     Paths];
-  llr_word_t                  hold          [     Paths];
+  logic      [   StageWidth-1:0] compute_stage;
+  pe_mode_e                      compute_mode;
+  logic      [ReadWordWidth-1:0] compute_word;
+  logic                          compute_valid;
+  logic                          compute_split;
+  logic      [   StageWidth-1:0] parent_stage;
+  llr_word_t                     channel_word;
+  llr_word_t                     flop_view     [FlopStages] [Paths];
+  llr_word_t                     source        [     Paths];
+  llr_word_t                     hold          [     Paths];
 
   assign compute_stage = flop_op ? op_stage : data_stage;
   assign compute_mode  = flop_op ? op_mode : data_mode;
-  assign compute_word  = flop_op ? 3'd0 : data_word;
+  assign compute_word  = flop_op ? '0 : data_word;
   assign compute_valid = flop_op || (data_valid && !data_hold);
   assign compute_split = (compute_stage >= StageWidth'(FlopStages)) && (compute_mode != PE_PASS);
   assign parent_stage  = compute_stage + 1'b1;
@@ -168,17 +176,22 @@ module sfec_pscl_llr
   end
 
   // RESULT AND WRITE-BACK
-  logic                  result_valid;
-  logic [StageWidth-1:0] result_stage;
+  logic                       result_valid;
+  logic [     StageWidth-1:0] result_stage;
+  logic                       write_next;
+  logic [LlrRamAddrWidth-1:0] write_address_next;
+
+  assign write_next = compute_valid && (compute_stage >= StageWidth'(FlopStages)) &&
+      (compute_mode != PE_PASS);
+  assign write_address_next = LlrRamAddrWidth'(llr_ram_base(
+      compute_stage, FlopStages, LlrRamDepth
+  )) + LlrRamAddrWidth'(compute_word);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       result_valid <= 1'b0;
-      write_valid  <= 1'b0;
     end else begin
       result_valid <= compute_valid;
-      write_valid  <= compute_valid && (compute_stage >= StageWidth'(FlopStages)) &&
-          (compute_mode != PE_PASS);
     end
   end
 
@@ -186,11 +199,51 @@ module sfec_pscl_llr
     if (compute_valid) begin
       node_llr <= lane_out;
       result_stage <= compute_stage;
-      write_address <= llr_ram_base(compute_stage) + LlrRamAddrWidth'(compute_word);
     end
   end
 
   assign write_data = node_llr;
+
+  // MEMORY GROUPS
+  for (genvar group = 0; group < Groups; group++) begin : g_group
+    localparam int unsigned First = unsigned'(group) * GroupBits;
+    localparam int unsigned Bits = (group == Groups - 1) ? MemoryBits - First : GroupBits;
+
+    logic                       group_read;
+    logic                       group_write;
+    logic [LlrRamAddrWidth-1:0] group_write_address;
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        group_read  <= 1'b0;
+        group_write <= 1'b0;
+      end else begin
+        group_read  <= memory_read_next;
+        group_write <= write_next;
+      end
+    end
+
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (compute_valid) begin
+        group_write_address <= write_address_next;
+      end
+    end
+
+    sfec_ram_1r1w #(
+        .Width(Bits),
+        .Depth(LlrRamDepth)
+    ) u_path_memory (
+        .clk  (clk),
+        .we   (group_write),
+        .waddr(group_write_address),
+        .wdata(ram_write_bus[First+:Bits]),
+        .re   (group_read),
+        .raddr(read_address),
+        .rdata(ram_read_bus[First+:Bits])
+    );
+  end
 
   for (genvar stage = 0; stage < FlopStages; stage++) begin : g_stage
     tree_llr_t [(1<<stage)-1:0] value[Paths];
@@ -213,8 +266,9 @@ module sfec_pscl_llr
 
   // RATE-0 COST
   // The adder tree is registered before accumulation. A clear drops sums still in flight
-  // from the previous node.
-  localparam int unsigned SumWidth = MagnitudeWidth + WordWidth;
+  // from the previous node. The sum keeps a bit above the cost with few lanes as well.
+  localparam int unsigned SumWidth = (MagnitudeWidth + WordWidth > CostWidth) ?
+      MagnitudeWidth + WordWidth : CostWidth + 1;
   localparam int unsigned TreeLevels = WordWidth;
 
   logic [SumWidth-1:0] word_sum  [Paths];

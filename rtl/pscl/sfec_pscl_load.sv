@@ -2,7 +2,12 @@
 module sfec_pscl_load
   import sfec_pkg::*;
   import sfec_pscl_pkg::*;
-(
+#(
+    parameter  int unsigned Lanes            = DefaultLanes,
+    parameter  int unsigned MaxLog2N         = DefaultMaxLog2N,
+    localparam int unsigned NodeWidth        = MaxLog2N,
+    localparam int unsigned ChannelWordWidth = MaxLog2N - unsigned'($clog2(Lanes))
+) (
     input  logic                                               clk,
     input  logic                                               rst_n,
     input  logic                                               in_valid,
@@ -23,11 +28,17 @@ module sfec_pscl_load
     output logic        [             Lanes-1:0][LlrWidth-1:0] channel_data
 );
 
-  localparam int unsigned Positions = 1 << PolarMaxLog2N;
+  localparam int unsigned Positions = 1 << MaxLog2N;
   localparam int unsigned BeatWidth = $clog2(Positions / PolarBeatPositions);
   localparam int unsigned LaneWidth = $clog2(PolarBeatPositions);
-  localparam int unsigned InfoStages = 7;
-  typedef logic [Lanes-1:0][LlrWidth-1:0] channel_word_t;  // rate-1 nodes stop at 64 positions
+  localparam int unsigned InfoStages = unsigned'($clog2(
+      Lanes
+  )) + 1;  // rate-1 nodes stop at one word
+  localparam int unsigned ChannelRowLanes = 2 * PolarBeatPositions;
+  localparam int unsigned ChannelRows = Positions / ChannelRowLanes;
+  localparam int unsigned ChannelRowWidth = $clog2(ChannelRows);
+  localparam int unsigned SliceWidth = $clog2(ChannelRowLanes / Lanes);
+  typedef logic [Lanes-1:0][LlrWidth-1:0] channel_word_t;
 
   // BUFFER STATE
   logic                                             load_buffer;
@@ -95,7 +106,7 @@ module sfec_pscl_load
       buffer_cw[load_buffer] <= in_cw;
       buffer_pc[load_buffer] <= (buffer_pc[load_buffer] && (load_beat != '0)) || beat_pc;
       for (int unsigned lane = 0; lane < PolarBeatPositions; lane++) begin
-        logic [PolarMaxLog2N-1:0] position;
+        logic [MaxLog2N-1:0] position;
         position = {load_beat, LaneWidth'(lane)};
         kind_frozen[load_buffer][position] <= in_kind[lane] == POLAR_FROZEN;
         kind_info[load_buffer][position]   <= in_kind[lane] == POLAR_INFO;
@@ -107,40 +118,57 @@ module sfec_pscl_load
   end
 
   // CHANNEL MEMORY
-  // Two beats make one 64-lane word. A codeword of one beat writes its word at once.
-  logic                      channel_write;
-  logic [ChannelWordWidth:0] channel_write_address;
-  logic [Lanes*LlrWidth-1:0] channel_write_data;
-  logic [Lanes*LlrWidth-1:0] channel_read_data;
+  // Two beats make one 64-position row. A codeword of one beat writes its row at once.
+  logic                                channel_write;
+  logic [           ChannelRowWidth:0] channel_write_address;
+  logic [ChannelRowLanes*LlrWidth-1:0] channel_write_data;
+  logic [ChannelRowLanes*LlrWidth-1:0] channel_read_data;
 
   assign channel_write = accept && (load_beat[0] || in_last);
   assign channel_write_address = {load_buffer, load_beat[BeatWidth-1:1]};
   assign channel_write_data = load_beat[0] ? {in_llr, even_beat} : {in_llr, in_llr};
 
   sfec_ram_1r1w #(
-      .Width(Lanes * LlrWidth),
-      .Depth(2 * ChannelWords)
+      .Width(ChannelRowLanes * LlrWidth),
+      .Depth(2 * ChannelRows)
   ) u_channel (
       .clk  (clk),
       .we   (channel_write),
       .waddr(channel_write_address),
       .wdata(channel_write_data),
       .re   (channel_read),
-      .raddr({decode_buffer, channel_word}),
+      .raddr({decode_buffer, channel_word[ChannelWordWidth-1-:ChannelRowWidth]}),
       .rdata(channel_read_data)
   );
 
-  assign channel_data = channel_word_t'(channel_read_data);
+  // Fewer lanes than a row take the row a slice at a time.
+  if (Lanes == ChannelRowLanes) begin : g_whole_row
+    assign channel_data = channel_word_t'(channel_read_data);
+  end else begin : g_row_slice
+    typedef logic [ChannelRowLanes/Lanes-1:0][Lanes*LlrWidth-1:0] row_slices_t;
+
+    logic        [SliceWidth-1:0] slice;
+    row_slices_t                  row_slices;
+
+    always_ff @(posedge clk) begin
+      if (channel_read) begin
+        slice <= channel_word[SliceWidth-1:0];
+      end
+    end
+
+    assign row_slices   = row_slices_t'(channel_read_data);
+    assign channel_data = channel_word_t'(row_slices[slice]);
+  end
 
   // NODE CLASSIFICATION
   // Level s holds one flag per node of 2^s positions.
-  logic [Positions-1:0] frozen_level[PolarMaxLog2N+1];
-  logic [Positions-1:0] info_level  [     InfoStages];
+  logic [Positions-1:0] frozen_level[MaxLog2N+1];
+  logic [Positions-1:0] info_level  [InfoStages];
 
   always_comb begin
     frozen_level[0] = kind_frozen[decode_buffer];
     info_level[0]   = kind_info[decode_buffer];
-    for (int unsigned level = 1; level <= PolarMaxLog2N; level++) begin
+    for (int unsigned level = 1; level <= MaxLog2N; level++) begin
       frozen_level[level] = '0;
       for (int unsigned node = 0; node < (Positions >> level); node++) begin
         frozen_level[level][node] = frozen_level[level-1][2*node] &&
@@ -158,7 +186,7 @@ module sfec_pscl_load
   always_comb begin
     class_frozen = 1'b0;
     class_info   = 1'b0;
-    for (int unsigned level = 0; level <= PolarMaxLog2N; level++) begin
+    for (int unsigned level = 0; level <= MaxLog2N; level++) begin
       if (class_stage == StageWidth'(level)) begin
         class_frozen = frozen_level[level][class_node];
       end

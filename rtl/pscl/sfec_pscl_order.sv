@@ -2,12 +2,15 @@
 module sfec_pscl_order
   import sfec_pkg::*;
   import sfec_pscl_pkg::*;
-(
+#(
+    parameter  int unsigned Lanes     = DefaultLanes,
+    localparam int unsigned WordWidth = $clog2(Lanes)
+) (
     input  logic                        clk,
     input  logic                        rst_n,
     input  logic                        start,
     input  logic       [StageWidth-1:0] node_stage,
-    input  llr_word_t                   node_llr       [Paths],
+    input  tree_llr_t  [     Lanes-1:0] node_llr       [Paths],
     output logic       [ WordWidth-1:0] order_position [Paths][FlipSteps],
     output magnitude_t                  order_magnitude[Paths][FlipSteps],
     output logic       [   StepWidth:0] order_count

@@ -2,27 +2,31 @@
 module sfec_pscl_out
   import sfec_pkg::*;
   import sfec_pscl_pkg::*;
-(
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic                                   stream_write,
-    input  logic             [StreamWordWidth-1:0] stream_address,
-    input  logic             [PolarResultBits-1:0] stream_data   [Paths],
-    input  logic                                   start,
-    input  logic             [  PolarPosWidth-1:0] info_bits,
-    input  logic                                   crc11,
-    input  logic             [  PolarPosWidth-1:0] info_count,
-    input  logic             [ PathCountWidth-1:0] path_count,
-    input  metric_t                                path_metric   [Paths],
-    input  stream_pointers_t                       stream_pointer[Paths],
-    output logic                                   done,
-    output logic                                   out_valid,
-    input  logic                                   out_ready,
-    output logic             [PolarResultBits-1:0] out_bits,
-    output logic                                   out_last,
-    output logic                                   out_crc_ok,
-    output metric_t                                out_metric,
-    output logic             [                3:0] out_crc_paths
+#(
+    parameter  int unsigned MaxLog2N        = DefaultMaxLog2N,
+    localparam int unsigned StreamWordWidth = MaxLog2N - ResultIndexWidth,
+    localparam int unsigned StreamWords     = 1 << StreamWordWidth
+) (
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         stream_write,
+    input  logic    [StreamWordWidth-1:0]                stream_address,
+    input  logic    [PolarResultBits-1:0]                stream_data   [Paths],
+    input  logic                                         start,
+    input  logic    [  PolarPosWidth-1:0]                info_bits,
+    input  logic                                         crc11,
+    input  logic    [  PolarPosWidth-1:0]                info_count,
+    input  logic    [ PathCountWidth-1:0]                path_count,
+    input  metric_t                                      path_metric   [Paths],
+    input  logic    [    StreamWords-1:0][PathWidth-1:0] stream_pointer[Paths],
+    output logic                                         done,
+    output logic                                         out_valid,
+    input  logic                                         out_ready,
+    output logic    [PolarResultBits-1:0]                out_bits,
+    output logic                                         out_last,
+    output logic                                         out_crc_ok,
+    output metric_t                                      out_metric,
+    output logic    [                3:0]                out_crc_paths
 );
 
   typedef enum logic [2:0] {
@@ -70,9 +74,9 @@ module sfec_pscl_out
   logic       [  PolarPosWidth-1:0] bit_limit;
 
   assign check_words = (StreamWordWidth + 1)'((info_count + PolarPosWidth'(PolarResultBits - 1)) >>
-                                              WordWidth);
+                                              ResultIndexWidth);
   assign out_words = (StreamWordWidth + 1)'((info_bits +
-                                             PolarPosWidth'(PolarResultBits - 1)) >> WordWidth);
+                                             PolarPosWidth'(PolarResultBits - 1)) >> ResultIndexWidth);
   assign bit_limit = (info_bits < info_count) ? info_bits : info_count;
   assign read_address = word_index[StreamWordWidth-1:0];
   assign read_valid = ((state == OUT_CHECK) && (word_index < check_words)) || (state == OUT_READ);
@@ -202,7 +206,7 @@ module sfec_pscl_out
   always_comb begin
     beat_bits = read_word[stream_pointer[chosen][data_word]];
     for (int unsigned index = 0; index < PolarResultBits; index++) begin
-      if ({1'b0, data_word, WordWidth'(index)} >= bit_limit) begin
+      if (PolarPosWidth'({data_word, ResultIndexWidth'(index)}) >= bit_limit) begin
         beat_bits[index] = 1'b0;
       end
     end

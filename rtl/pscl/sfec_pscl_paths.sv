@@ -2,41 +2,49 @@
 module sfec_pscl_paths
   import sfec_pkg::*;
   import sfec_pscl_pkg::*;
-(
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic                                   begin_decode,
-    input  logic                                   update,
-    input  update_kind_e                           update_kind,
-    input  logic             [                1:0] update_rotation,
-    input  logic             [      StepWidth-1:0] update_step,
-    output logic                                   update_busy,
-    output logic                                   update_commit,
-    input  llr_word_t                              node_llr       [Paths],
-    input  cost_t                                  node_cost      [Paths],
-    input  magnitude_t                             order_magnitude[Paths][FlipSteps],
-    input  logic                                   rate1_start,
-    input  logic                                   llr_own,
-    input  logic             [     StageWidth-1:0] llr_own_stage,
-    input  logic                                   left_own,
-    input  logic             [     StageWidth-1:0] left_own_stage,
-    input  logic                                   append,
-    input  logic             [     StageWidth-1:0] append_stage,
-    input  logic             [       BetaBits-1:0] beta           [Paths],
-    input  logic                                   flush,
-    output logic                                   bit_valid,
-    output logic             [          Paths-1:0] bit_value,
-    output logic             [ PathCountWidth-1:0] path_count,
-    output metric_t                                path_metric    [Paths],
-    output llr_pointers_t                          llr_pointer    [Paths],
-    output left_pointers_t                         left_pointer   [Paths],
-    output stream_pointers_t                       stream_pointer [Paths],
-    output path_t                                  path_origin    [Paths],
-    output logic             [      FlipSteps-1:0] path_flips     [Paths],
-    output logic             [  PolarPosWidth-1:0] info_count,
-    output logic                                   stream_write,
-    output logic             [StreamWordWidth-1:0] stream_address,
-    output logic             [PolarResultBits-1:0] stream_data    [Paths]
+#(
+    parameter  int unsigned Lanes           = DefaultLanes,
+    parameter  int unsigned MaxLog2N        = DefaultMaxLog2N,
+    localparam int unsigned TreeStages      = MaxLog2N,
+    localparam int unsigned LeftStages      = MaxLog2N - 1,
+    localparam int unsigned BetaBits        = 1 << (MaxLog2N - 1),
+    localparam int unsigned StreamWordWidth = MaxLog2N - ResultIndexWidth,
+    localparam int unsigned StreamWords     = 1 << StreamWordWidth
+) (
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  logic                                              begin_decode,
+    input  logic                                              update,
+    input  update_kind_e                                      update_kind,
+    input  logic         [                1:0]                update_rotation,
+    input  logic         [      StepWidth-1:0]                update_step,
+    output logic                                              update_busy,
+    output logic                                              update_commit,
+    input  tree_llr_t    [          Lanes-1:0]                node_llr       [Paths],
+    input  cost_t                                             node_cost      [Paths],
+    input  magnitude_t                                        order_magnitude[Paths][FlipSteps],
+    input  logic                                              rate1_start,
+    input  logic                                              llr_own,
+    input  logic         [     StageWidth-1:0]                llr_own_stage,
+    input  logic                                              left_own,
+    input  logic         [     StageWidth-1:0]                left_own_stage,
+    input  logic                                              append,
+    input  logic         [     StageWidth-1:0]                append_stage,
+    input  logic         [       BetaBits-1:0]                beta           [Paths],
+    input  logic                                              flush,
+    output logic                                              bit_valid,
+    output logic         [          Paths-1:0]                bit_value,
+    output logic         [ PathCountWidth-1:0]                path_count,
+    output metric_t                                           path_metric    [Paths],
+    output logic         [     TreeStages-1:0][PathWidth-1:0] llr_pointer    [Paths],
+    output logic         [     LeftStages-1:0][PathWidth-1:0] left_pointer   [Paths],
+    output logic         [    StreamWords-1:0][PathWidth-1:0] stream_pointer [Paths],
+    output path_t                                             path_origin    [Paths],
+    output logic         [      FlipSteps-1:0]                path_flips     [Paths],
+    output logic         [  PolarPosWidth-1:0]                info_count,
+    output logic                                              stream_write,
+    output logic         [StreamWordWidth-1:0]                stream_address,
+    output logic         [PolarResultBits-1:0]                stream_data    [Paths]
 );
 
   // PATH STATE
@@ -159,8 +167,8 @@ module sfec_pscl_paths
 
   always_comb begin
     next_count = info_count + (PolarPosWidth'(1'b1) << append_stage);
-    word_done = append && (next_count[PolarPosWidth-1:WordWidth] !=
-                           info_count[PolarPosWidth-1:WordWidth]);
+    word_done = append && (next_count[PolarPosWidth-1:ResultIndexWidth] !=
+                           info_count[PolarPosWidth-1:ResultIndexWidth]);
     for (int unsigned path = 0; path < Paths; path++) begin
       logic [PolarResultBits-1:0] bits;
       bits = polar_transform(beta[path][PolarResultBits-1:0]);
@@ -169,11 +177,11 @@ module sfec_pscl_paths
           bits[lane] = 1'b0;
         end
       end
-      shifted[path] = {{PolarResultBits{1'b0}}, bits} << info_count[WordWidth-1:0];
+      shifted[path] = {{PolarResultBits{1'b0}}, bits} << info_count[ResultIndexWidth-1:0];
       stream_data[path] = partial[path] | shifted[path][PolarResultBits-1:0];
     end
-    stream_write   = word_done || (flush && (info_count[WordWidth-1:0] != '0));
-    stream_address = info_count[WordWidth+StreamWordWidth-1:WordWidth];
+    stream_write   = word_done || (flush && (info_count[ResultIndexWidth-1:0] != '0));
+    stream_address = info_count[ResultIndexWidth+StreamWordWidth-1:ResultIndexWidth];
   end
 
   // STATE UPDATE

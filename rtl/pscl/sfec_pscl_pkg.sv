@@ -3,25 +3,18 @@ package sfec_pscl_pkg;
   import sfec_pkg::*;
 
   // SIZES
-  localparam int unsigned Lanes = 64;
+  // The shipped build has 64 lanes per path and mother codes up to 1,024. Sizes that follow
+  // from the lane count or the largest code are worked out in each module from its
+  // parameters.
+  localparam int unsigned DefaultLanes = 64;
+  localparam int unsigned DefaultMaxLog2N = PolarMaxLog2N;
   localparam int unsigned Paths = PolarListSize;
   localparam int unsigned PathWidth = $clog2(Paths);
   localparam int unsigned Candidates = 2 * Paths;
   localparam int unsigned CandidateWidth = $clog2(Candidates);
-  localparam int unsigned StageWidth = 4;
-  localparam int unsigned NodeWidth = PolarMaxLog2N;
+  localparam int unsigned StageWidth = PolarLog2NWidth;
   localparam int unsigned PathCountWidth = $clog2(Paths + 1);
-  localparam int unsigned FlopStages = 6;  // stages 0 to 5 in flops
-  localparam int unsigned TreeStages = PolarMaxLog2N;  // stages below the root
-  localparam int unsigned LeftStages = PolarMaxLog2N - 1;  // left sums kept for stages 0 to 8
-  localparam int unsigned BetaBits = 1 << (PolarMaxLog2N - 1);
-  localparam int unsigned WordWidth = $clog2(Lanes);
-  localparam int unsigned ChannelWords = (1 << PolarMaxLog2N) / Lanes;
-  localparam int unsigned ChannelWordWidth = $clog2(ChannelWords);
-  localparam int unsigned LlrRamDepth = 16;
-  localparam int unsigned LlrRamAddrWidth = $clog2(LlrRamDepth);
-  localparam int unsigned StreamWords = (1 << PolarMaxLog2N) / PolarResultBits;
-  localparam int unsigned StreamWordWidth = $clog2(StreamWords);
+  localparam int unsigned ResultIndexWidth = $clog2(PolarResultBits);
   localparam int unsigned CostWidth = 12;
   localparam int unsigned MagnitudeWidth = PolarTreeLlrWidth - 1;
   localparam int unsigned FlipSteps = 7;
@@ -30,14 +23,10 @@ package sfec_pscl_pkg;
   localparam int unsigned CrcWidth = 11;
 
   typedef logic signed [PolarTreeLlrWidth-1:0] tree_llr_t;
-  typedef tree_llr_t [Lanes-1:0] llr_word_t;
   typedef logic [PathWidth-1:0] path_t;
   typedef logic [CostWidth-1:0] cost_t;
   typedef logic [PathMetricWidth-1:0] metric_t;
   typedef logic [MagnitudeWidth-1:0] magnitude_t;
-  typedef logic [TreeStages-1:0][PathWidth-1:0] llr_pointers_t;
-  typedef logic [LeftStages-1:0][PathWidth-1:0] left_pointers_t;
-  typedef logic [StreamWords-1:0][PathWidth-1:0] stream_pointers_t;
 
   typedef enum logic [1:0] {
     PE_F    = 2'd0,
@@ -87,11 +76,11 @@ package sfec_pscl_pkg;
   endfunction
 
   // Involutory, so it maps partial sums back to bit decisions as well.
-  function automatic logic [Lanes-1:0] polar_transform(logic [Lanes-1:0] bits);
-    logic [Lanes-1:0] value;
+  function automatic logic [PolarResultBits-1:0] polar_transform(logic [PolarResultBits-1:0] bits);
+    logic [PolarResultBits-1:0] value;
     value = bits;
-    for (int unsigned half = 1; half < Lanes; half = half * 2) begin
-      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+    for (int unsigned half = 1; half < PolarResultBits; half = half * 2) begin
+      for (int unsigned lane = 0; lane < PolarResultBits; lane++) begin
         if ((lane & half) == 0) begin
           value[lane] = value[lane] ^ value[lane+half];
         end
@@ -100,14 +89,19 @@ package sfec_pscl_pkg;
     return value;
   endfunction
 
-  // First path-memory word of stages 9 down to 6
-  function automatic logic [LlrRamAddrWidth-1:0] llr_ram_base(logic [StageWidth-1:0] stage);
-    case (int'(stage))
-      9: return LlrRamAddrWidth'(0);
-      8: return LlrRamAddrWidth'(8);
-      7: return LlrRamAddrWidth'(12);
-      default: return LlrRamAddrWidth'(14);
-    endcase
+  // First path-memory word of a stage held in memory. The largest stage starts at word 0
+  // and every smaller one follows it, so stage s starts 2^(s - first + 1) words from the end.
+  function automatic int unsigned llr_ram_base(logic [StageWidth-1:0] stage,
+                                               int unsigned first_stage, int unsigned words);
+    int unsigned base;
+    base = words - 2;
+    for (int unsigned level = 0; level < (1 << StageWidth); level++) begin
+      if ((level > first_stage) && ((2 << (level - first_stage)) <= words) &&
+          (stage == StageWidth'(level))) begin
+        base = words - (2 << (level - first_stage));
+      end
+    end
+    return base;
   endfunction
 
   // Register y_k takes y_(k + amount) mod 5.

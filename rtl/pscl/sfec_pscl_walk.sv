@@ -2,7 +2,14 @@
 module sfec_pscl_walk
   import sfec_pkg::*;
   import sfec_pscl_pkg::*;
-(
+#(
+    parameter  int unsigned Lanes            = DefaultLanes,
+    parameter  int unsigned MaxLog2N         = DefaultMaxLog2N,
+    localparam int unsigned NodeWidth        = MaxLog2N,
+    localparam int unsigned ChannelWordWidth = MaxLog2N - unsigned'($clog2(Lanes)),
+    localparam int unsigned LlrRamAddrWidth  = MaxLog2N - unsigned'($clog2(Lanes)),
+    localparam int unsigned ReadWordWidth    = MaxLog2N - unsigned'($clog2(Lanes)) - 1
+) (
     input  logic                                clk,
     input  logic                                rst_n,
     input  logic                                decode_ready,
@@ -19,8 +26,9 @@ module sfec_pscl_walk
     output logic                                read_channel,
     output logic                                read_hold,
     output logic         [ LlrRamAddrWidth-1:0] read_address,
+    output logic                                memory_read_next,
     output logic         [ChannelWordWidth-1:0] channel_word,
-    output logic         [                 2:0] read_word,
+    output logic         [   ReadWordWidth-1:0] read_word,
     output logic         [      StageWidth-1:0] op_stage,
     output pe_mode_e                            op_mode,
     output logic                                cost_clear,
@@ -44,6 +52,9 @@ module sfec_pscl_walk
     output logic                                end_start,
     input  logic                                end_done
 );
+
+  localparam int unsigned FlopStages = $clog2(Lanes);  // nodes of fewer than Lanes LLRs
+  localparam int unsigned LlrRamDepth = 1 << LlrRamAddrWidth;
 
   typedef enum logic [3:0] {
     WALK_IDLE,
@@ -97,7 +108,7 @@ module sfec_pscl_walk
   source_e                         op_source;
   logic                            op_pair;
   logic     [  ChannelWordWidth:0] op_words;
-  logic     [                 3:0] op_half;
+  logic     [ChannelWordWidth-1:0] op_half;
   logic     [ChannelWordWidth-1:0] op_index;
   logic                            op_second;
   logic     [                 2:0] op_delay;
@@ -119,9 +130,9 @@ module sfec_pscl_walk
     read_valid = (state == WALK_ISSUE) && (op_source != SOURCE_FLOP);
     read_channel = op_source == SOURCE_CHANNEL;
     read_hold = op_pair && !op_second;
-    read_word = op_index[2:0];
-    read_address = llr_ram_base(parent) + LlrRamAddrWidth'(op_index[2:0]) +
-        (op_second ? op_half : '0);
+    read_word = op_index[ReadWordWidth-1:0];
+    read_address = LlrRamAddrWidth'(llr_ram_base(parent, FlopStages, LlrRamDepth)) +
+        LlrRamAddrWidth'(read_word) + (op_second ? op_half : '0);
     channel_word = op_index + (op_second ? op_half : '0);
     if (op_mode == PE_PASS) begin
       read_address = '0;
@@ -137,19 +148,31 @@ module sfec_pscl_walk
   end
 
   // Operation that produces the node at (setup_stage) from its parent.
+  source_e setup_source;
+
+  always_comb begin
+    if (setup_mode == PE_PASS) begin
+      setup_source = SOURCE_CHANNEL;
+    end else if (setup_stage + 1'b1 == log2_n) begin
+      setup_source = SOURCE_CHANNEL;
+    end else if (setup_stage + 1'b1 >= StageWidth'(FlopStages)) begin
+      setup_source = SOURCE_RAM;
+    end else begin
+      setup_source = SOURCE_FLOP;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (setup) begin
-      op_stage <= setup_stage;
-      op_mode  <= setup_mode;
+      op_stage  <= setup_stage;
+      op_mode   <= setup_mode;
+      op_source <= setup_source;
       if (setup_mode == PE_PASS) begin
-        op_source <= SOURCE_CHANNEL;
         op_pair <= 1'b0;
         op_words  <= (setup_stage > StageWidth'(FlopStages)) ?
             OneWord << (setup_stage - StageWidth'(FlopStages)) : OneWord;
         op_half <= '0;
       end else begin
-        op_source <= (setup_stage + 1'b1 == log2_n) ? SOURCE_CHANNEL :
-            (setup_stage + 1'b1 >= StageWidth'(FlopStages)) ? SOURCE_RAM : SOURCE_FLOP;
         op_pair <= setup_stage >= StageWidth'(FlopStages);
         op_words  <= (setup_stage >= StageWidth'(FlopStages)) ?
             OneWord << (setup_stage - StageWidth'(FlopStages)) : OneWord;
@@ -264,6 +287,16 @@ module sfec_pscl_walk
       default: begin
       end
     endcase
+  end
+
+  // Every set-up moves to WALK_ISSUE, and only WALK_ISSUE stays there, so the memory read of
+  // the next cycle is known a cycle early for the registers beside the memory.
+  always_comb begin
+    if (setup) begin
+      memory_read_next = setup_source == SOURCE_RAM;
+    end else begin
+      memory_read_next = (state == WALK_ISSUE) && (op_delay == '0) && (op_source == SOURCE_RAM);
+    end
   end
 
   always_ff @(posedge clk) begin

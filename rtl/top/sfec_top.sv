@@ -2,7 +2,9 @@
 module sfec_top
   import sfec_pkg::*;
 #(
-    parameter int unsigned Lanes = NumLanes
+    parameter int unsigned Lanes        = NumLanes,
+    parameter int unsigned PsclLanes    = sfec_pscl_pkg::DefaultLanes,
+    parameter int unsigned PsclMaxLog2N = sfec_pscl_pkg::DefaultMaxLog2N
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -278,7 +280,10 @@ module sfec_top
       .pol      (pol)
   );
 
-  sfec_pscl u_pscl (
+  sfec_pscl #(
+      .Lanes   (PsclLanes),
+      .MaxLog2N(PsclMaxLog2N)
+  ) u_pscl (
       .clk  (clk),
       .rst_n(rst_n),
       .pol  (pol)
