@@ -1,3 +1,4 @@
+import argparse
 import os
 import sys
 
@@ -7,9 +8,27 @@ import py3gpp
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 import sfec_model as model  # noqa: E402
 
+parser = argparse.ArgumentParser()
+parser.add_argument("--lanes", type=int, default=64)
+parser.add_argument("--max-n", type=int, default=1024)
+args = parser.parse_args()
+reduced = args.lanes != 64 or args.max_n != 1024
+
 rng = np.random.default_rng(20261221)
 lines = []
 covered = set()
+
+
+# A decoder with fewer lanes takes rate-1 nodes only up to one word, where the model takes
+# them up to 64 positions. Codes with a larger all-information node differ, so they are left
+# out of reduced case lists.
+def fits(kind):
+    if len(kind) > args.max_n:
+        return False
+    if np.any(kind == model.POLAR_PC) or args.lanes >= 64:
+        return True
+    blocks = (kind == model.POLAR_INFO).reshape(-1, min(2 * args.lanes, len(kind)))
+    return not np.any(np.all(blocks, axis=1))
 
 
 def channel_llrs(bits, snr_db):
@@ -38,12 +57,15 @@ def codeword(name, a, e, snr_db=None, flags="", shape=None):
     else:
         llrs = channel_llrs(channel, snr_db)
     lam = model.polar_rate_recover_uci(a, k, e, llrs)
+    if not fits(kind):
+        return False
     has_pc = int(np.any(kind == model.POLAR_PC))
     log2_n = len(kind).bit_length() - 1
     covered.add((len(kind), has_pc))
     lines.append(f"C {name} {log2_n} {k} {int(crc_len == 11)} {has_pc} {flags or '-'}")
     lines.append("K " + "".join(str(x) for x in kind))
     lines.append("L " + "".join(f"{int(x) & 0xFF:02x}" for x in lam))
+    return True
 
 
 # The all-zero codeword, firm on the first E positions of the mother code and barely seen
@@ -52,6 +74,8 @@ def codeword(name, a, e, snr_db=None, flags="", shape=None):
 def strong_prefix(name, a, e):
     k = a + (6 if a <= 19 else 11)
     kind, _ = model.polar_construct_uci(a, k, e)
+    if not fits(kind):
+        return
     lam = np.where(np.arange(len(kind)) < e, 31, 1)
     lines.append(f"C {name} {len(kind).bit_length() - 1} {k} {int(k - a == 11)} 0 saturate")
     lines.append("K " + "".join(str(x) for x in kind))
@@ -75,20 +99,28 @@ codeword("big_metric_flips", 300, 1000, flags="big", shape="flips")
 strong_prefix("saturated_metric", 40, 100)
 
 # RANDOM CODES
-for index in range(40):
-    a = int(rng.integers(12, 1013))
+index = 0
+while index < 40:
+    a = int(rng.integers(12, 1013 if not reduced else 120))
     k = a + (6 if a <= 19 else 11)
-    e = int(rng.integers(k + 3, min(4 * k + 200, 3000)))
-    codeword(f"random{index}_a{a}_e{e}", a, e, snr_db=float(rng.uniform(-6.0, 4.0)))
+    e = int(rng.integers(k + 3, min(4 * k + 200, 3000 if not reduced else args.max_n)))
+    index += codeword(f"random{index}_a{a}_e{e}", a, e, snr_db=float(rng.uniform(-6.0, 4.0)))
 
-wanted = {(n, 0) for n in (32, 64, 128, 256, 512, 1024)} | {(n, 1) for n in (32, 64, 128, 256)}
+sizes = [n for n in (32, 64, 128, 256, 512, 1024) if n <= args.max_n]
+wanted = {(n, 0) for n in sizes} | {(n, 1) for n in sizes if n <= 256}
 missing = wanted - covered
 if missing:
     sys.exit(f"pscl cases miss N and PC combinations {sorted(missing)}")
 
 # CYCLE TARGET
+# A reduced build reports the cycles of its largest code instead.
 lines.append("P")
-codeword("target_a300_e1000", 300, 1000, snr_db=1.0, flags="target")
-codeword("target_a300_e1000_noisy", 300, 1000, snr_db=-2.0, flags="target")
+if not reduced:
+    codeword("target_a300_e1000", 300, 1000, snr_db=1.0, flags="target")
+    codeword("target_a300_e1000_noisy", 300, 1000, snr_db=-2.0, flags="target")
+else:
+    for a, e in ((19, 250), (40, 250)):
+        if not codeword(f"largest_a{a}_e{e}", a, e, snr_db=1.0):
+            sys.exit(f"pscl reduced cases: A = {a}, E = {e} does not fit")
 
 print("\n".join(lines))

@@ -1,7 +1,11 @@
 // Flat-port wrapper of sfec_pscl for the C++ testbench.
 module tb_pscl
   import sfec_pkg::*;
-(
+  import sfec_pscl_pkg::*;
+#(
+    parameter int unsigned Lanes    = DefaultLanes,
+    parameter int unsigned MaxLog2N = DefaultMaxLog2N
+) (
     input  logic                                   clk,
     input  logic                                   rst_n,
     input  logic                                   in_valid,
@@ -36,7 +40,10 @@ module tb_pscl
   assign out_metric = pol.out_metric;
   assign out_crc_paths = pol.out_crc_paths;
 
-  sfec_pscl u_dut (
+  sfec_pscl #(
+      .Lanes   (Lanes),
+      .MaxLog2N(MaxLog2N)
+  ) u_dut (
       .clk  (clk),
       .rst_n(rst_n),
       .pol  (pol)

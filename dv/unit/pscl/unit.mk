@@ -1,4 +1,4 @@
-TESTS += test-pscl
+TESTS += test-pscl test-pscl-reduced
 
 PSCL_BUILD := $(BUILD)/pscl
 PSCL_BIN := $(PSCL_BUILD)/obj/Vtb_pscl
@@ -12,18 +12,36 @@ PSCL_DEPENDS := $(wildcard rtl/pkg/*.sv rtl/common/*.sv rtl/common/*.f rtl/intf/
 	dv/unit/pscl/tb_pscl.sv dv/unit/pscl/tb_pscl.cpp dv/model/sfec_model.h $(SFEC_MODEL_LIB)
 PSCL_RUN := +verilator+rand+reset+2
 
-BUILDS += $(PSCL_BIN)
+# Reduced sizes, as laid out: 16 lanes per path and codes up to 256
+PSCL_REDUCED_BUILD := $(BUILD)/pscl_reduced
+PSCL_REDUCED_BIN := $(PSCL_REDUCED_BUILD)/obj/Vtb_pscl
+PSCL_REDUCED_CASES := $(PSCL_REDUCED_BUILD)/cases.txt
+PSCL_REDUCED_SIZES := --lanes 16 --max-n 256
+PSCL_REDUCED_PARAMS := -GLanes=16 -GMaxLog2N=8
 
-.PHONY: test-pscl
+BUILDS += $(PSCL_BIN) $(PSCL_REDUCED_BIN)
+
+.PHONY: test-pscl test-pscl-reduced
 
 $(PSCL_BIN): $(PSCL_DEPENDS)
 	mkdir -p $(PSCL_BUILD)
 	$(VERILATOR) $(PSCL_VERILATOR_FLAGS) $(SIM_COVERAGE) --Mdir $(PSCL_BUILD)/obj --top-module tb_pscl \
 		$(PSCL_SOURCES) $(COVERAGE_SOURCES) > $(PSCL_BUILD)/build.log 2>&1 || (tail -40 $(PSCL_BUILD)/build.log; exit 1)
 
+# Rebuilt when COVERAGE changes, like the models that the coverage rules list
+$(PSCL_REDUCED_BIN): $(PSCL_DEPENDS) $(BUILD)/coverage.mode
+	mkdir -p $(PSCL_REDUCED_BUILD)
+	$(VERILATOR) $(PSCL_VERILATOR_FLAGS) $(PSCL_REDUCED_PARAMS) $(SIM_COVERAGE) --Mdir $(PSCL_REDUCED_BUILD)/obj \
+		--top-module tb_pscl $(PSCL_SOURCES) $(COVERAGE_SOURCES) > $(PSCL_REDUCED_BUILD)/build.log 2>&1 || \
+		(tail -40 $(PSCL_REDUCED_BUILD)/build.log; exit 1)
+
 $(PSCL_CASES): dv/unit/pscl/cases.py $(SFEC_MODEL_SO)
 	mkdir -p $(PSCL_BUILD)
 	SFEC_MODEL_SO=$(SFEC_MODEL_SO) $(PYTHON) dv/unit/pscl/cases.py > $@.tmp && mv $@.tmp $@
+
+$(PSCL_REDUCED_CASES): dv/unit/pscl/cases.py $(SFEC_MODEL_SO)
+	mkdir -p $(PSCL_REDUCED_BUILD)
+	SFEC_MODEL_SO=$(SFEC_MODEL_SO) $(PYTHON) dv/unit/pscl/cases.py $(PSCL_REDUCED_SIZES) > $@.tmp && mv $@.tmp $@
 
 # Random backpressure on two seeds, one of them with a reset in mid-decode, then the cycle target
 test-pscl: $(PSCL_BIN) $(PSCL_CASES)
@@ -31,4 +49,12 @@ test-pscl: $(PSCL_BIN) $(PSCL_CASES)
 	$(PSCL_BIN) $(PSCL_RUN) +verilator+seed+12 --cases=$(PSCL_CASES) --seed=12 --gap=0.1 --stall=0.5 \
 		--reset-at=30011
 	$(PSCL_BIN) $(PSCL_RUN) +verilator+seed+13 --cases=$(PSCL_CASES) --seed=13 --measure
+	$(coverage_merge)
+
+# The same seeds on the reduced build, then the cycles of its largest code
+test-pscl-reduced: $(PSCL_REDUCED_BIN) $(PSCL_REDUCED_CASES)
+	$(PSCL_REDUCED_BIN) $(PSCL_RUN) +verilator+seed+11 --cases=$(PSCL_REDUCED_CASES) --seed=11 --gap=0.3 --stall=0.3
+	$(PSCL_REDUCED_BIN) $(PSCL_RUN) +verilator+seed+12 --cases=$(PSCL_REDUCED_CASES) --seed=12 --gap=0.1 \
+		--stall=0.5 --reset-at=20011
+	$(PSCL_REDUCED_BIN) $(PSCL_RUN) +verilator+seed+13 --cases=$(PSCL_REDUCED_CASES) --seed=13 --measure
 	$(coverage_merge)
