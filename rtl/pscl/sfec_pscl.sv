@@ -74,6 +74,7 @@ module sfec_pscl
   logic                               flop_op;
   logic                               read_hold;
   logic         [LlrRamAddrWidth-1:0] read_address;
+  logic                               memory_read_next;
   logic         [  ReadWordWidth-1:0] read_word;
   logic         [     StageWidth-1:0] op_stage;
   pe_mode_e                           op_mode;
@@ -97,8 +98,6 @@ module sfec_pscl
   logic                               flush;
   logic                               end_start;
   logic                               end_done;
-
-  logic                               memory_read_next;
 
   sfec_pscl_walk #(
       .Lanes   (Lanes),

@@ -245,6 +245,7 @@ module sfec_pscl_llr
     );
   end
 
+  // FLOP STAGES
   for (genvar stage = 0; stage < FlopStages; stage++) begin : g_stage
     tree_llr_t [(1<<stage)-1:0] value[Paths];
 
