@@ -699,8 +699,26 @@ Polar list decoder
 ------------------
 
 ``sfec_pscl`` decodes one codeword at a time with eight paths, following the rules of
-the interface specification, section Successive-cancellation list decoding. Its parts
-are listed below.
+the interface specification, section Successive-cancellation list decoding. Two module
+parameters set its size, and the shipped build uses the defaults. The text below
+describes the default build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``Lanes``
+     - 64
+     - f and g lanes (processing elements) per path, a power of two from 8 to 64
+   * - ``MaxLog2N``
+     - 10
+     - log2 of the largest mother code, from max(7, log2 ``Lanes`` + 2) to 10
+
+``sfec_top`` passes its parameters ``PsclLanes`` and ``PsclMaxLog2N`` down to them.
+The list size stays at eight. Every width and memory size of the unit follows from the
+two parameters in each module. Its parts are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -712,7 +730,7 @@ are listed below.
    * - ``sfec_pscl_walk``
      - depth-first walk of the decoding tree, f and g operations, path updates
    * - ``sfec_pscl_llr``
-     - tree LLR memories of the eight paths, 64 f and g lanes per path, rate-0 costs
+     - tree LLR memories of the eight paths, the f and g lanes, rate-0 costs
    * - ``sfec_pscl_paths``
      - metrics, memory pointers, PC registers, candidate forming, decided-bit words
    * - ``sfec_pscl_sort``
@@ -728,9 +746,9 @@ Input buffers
 ~~~~~~~~~~~~~
 
 We keep two buffers, so the front end loads the next codeword while the current one
-decodes. Two 32-lane beats make one 64-lane word of the channel memory, which holds
-both buffers. The kind map is kept as two flags per position (frozen, information)
-in flops. The flags of every node (all frozen, and up to 64 positions all
+decodes. Two 32-lane beats make one 64-position row of the channel memory, which holds
+both buffers. With fewer than 64 lanes a read takes one slice of the row. The kind map
+is kept as two flags per position (frozen, information) in flops. The flags of every node (all frozen, and up to one word of positions all
 information) are AND trees over the flags of the decode buffer, and the walk looks up
 the class of the node it moves to in the same cycle and registers it. A code counts
 as having PC bits when any position of its kind map is a PC bit, whatever the
@@ -749,13 +767,18 @@ copied into the lanes unchanged.
 
 An operation computes one stage for all paths in lockstep, 64 lanes per path a cycle.
 
-- Stages 6 to 9 (64 to 512 LLRs) are kept in one path memory, an ``sfec_ram_1r1w`` of
-  8 slots x 64 lanes x 8 bits and 15 words. A parent of 128 or more LLRs is read in
-  two cycles per output word, first and second half.
+- Stages 6 to 9 (64 to 512 LLRs) are kept in one path memory of 8 slots x 64 lanes x
+  8 bits and 15 words. A parent of 128 or more LLRs is read in two cycles per output
+  word, first and second half.
 - Stages 0 to 5 are kept in flops, so an operation that reads them takes one cycle.
 - Every path has a pointer per stage to the slot that holds its LLRs of that stage.
   A path always writes its own slot, and a new path copies its parent's pointers, so
   a path copy never moves LLRs.
+- The path memory is built from nine ``sfec_ram_1r1w`` side by side, ten tiles each.
+  Every group has its own read-enable, write-enable and write-address registers, kept
+  apart in synthesis, so no gate drives the pins of all 90 tiles. The read-enable
+  registers take the walk's read of the next cycle, which the walk knows because every
+  set-up moves to the issue state, so the read keeps its cycle.
 - The lanes write a result register that also holds the LLRs of the node just
   computed. Rate-0 costs are summed from it in an adder tree with one register stage
   and accumulated per operation.
@@ -831,7 +854,7 @@ Memories and timing
    * - channel memory (two buffers)
      - 384 x 32
      - fakeregfile_64x64, 6
-   * - path memory, stages 6 to 9
+   * - path memory, stages 6 to 9, nine groups
      - 4,096 x 16
      - fakeregfile_32x46, 90
    * - decided-bit memory
@@ -845,6 +868,23 @@ The codeword of the target (N = 1,024, K = 311 with CRC11, no PC bits, A = 300,
 E = 1,000) takes 2,387 cycles from its first input beat to its last output beat
 (``make test-pscl``), against the requirement of 4,096. The walk does not depend on
 the LLR values, so every codeword with the same kind map takes the same time.
+
+Reduced sizes
+~~~~~~~~~~~~~
+
+For layout the unit can be built with 16 lanes per path and codes up to N = 256
+(``make synth SFEC_TOP=sfec_pscl SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8``). Nodes of 16
+to 128 LLRs then sit in the path memory, which keeps the 15 words of the default build
+at 1,024 bits a word, in three groups. The channel memory is read a quarter row at a
+time.
+
+A reduced build takes rate-1 nodes only up to one word, 16 positions, and splits a
+larger all-information node. The specification's decoder takes them up to 64
+positions, and the two can choose different paths, so a reduced build is bit-exact
+only for codes without an all-information node larger than one word (or with PC
+bits). ``make test-pscl-reduced`` runs the unit testbench on such codes, up to
+N = 256, against the same model. The N = 256 code with A = 40 and E = 250 takes 788
+cycles there.
 
 Polar encoder
 -------------
