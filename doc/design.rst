@@ -876,7 +876,8 @@ For layout the unit can be built with 16 lanes per path and codes up to N = 256
 (``make synth SFEC_TOP=sfec_pscl SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8``). Nodes of 16
 to 128 LLRs then sit in the path memory, which keeps the 15 words of the default build
 at 1,024 bits a word, in three groups. The channel memory is read a quarter row at a
-time.
+time, and at 3,072 bits it is built from flops. This build synthesizes to 240,385 cells
+with 23 register-file tiles and a worst slack of +709.1 ps on the mapped netlist.
 
 A reduced build takes rate-1 nodes only up to one word, 16 positions, and splits a
 larger all-information node. The specification's decoder takes them up to 64
