@@ -869,6 +869,11 @@ E = 1,000) takes 2,387 cycles from its first input beat to its last output beat
 (``make test-pscl``), against the requirement of 4,096. The walk does not depend on
 the LLR values, so every codeword with the same kind map takes the same time.
 
+The default build synthesizes to 643,908 cells (``make synth SFEC_TOP=sfec_pscl``). On
+the mapped netlist the worst path is now the path-memory read address, which one gate
+drives to all 90 tiles, at −373.0 ps. After electrical repair the worst slack is
++473.8 ps.
+
 Reduced sizes
 ~~~~~~~~~~~~~
 
