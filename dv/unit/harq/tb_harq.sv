@@ -565,6 +565,29 @@ module tb_harq;
     jobs_started++;
   endtask
 
+  // JOB RUNNER
+  // Every job but the one cut by reset is driven from this one process, in the order
+  // queued. A task that waits is copied into each place that calls it, and sixteen copies
+  // of run_job took most of the build time.
+  int run_queue[$];
+  event run_request;
+  event run_finished;
+
+  initial begin
+    forever begin
+      while (run_queue.size() == 0) @(run_request);
+      run_job(run_queue[0]);
+      void'(run_queue.pop_front());
+      ->run_finished;
+    end
+  end
+
+  task automatic run_jobs(int first, int last);
+    for (int index = first; index <= last; index++) run_queue.push_back(index);
+    ->run_request;
+    while (run_queue.size() != 0) @(run_finished);
+  endtask
+
   // OUTPUT CHECK
   longint beats_out = 0;
   initial begin
@@ -854,14 +877,14 @@ module tb_harq;
     first = jobs.size();
     job = plain_job(0, 384, 4, base, span);
     jobs.push_back(job);
-    run_job(first);
+    run_jobs(first, first);
     wait_idle(first);
     job = again(job, span, 1);
     jobs.push_back(job);
     expected_beats = columns_of(job) * 12 * job.blocks;
     start_cycle = cycle;
     start_beats = beats_out;
-    run_job(first + 1);
+    run_jobs(first + 1, first + 1);
     while (beats_out - start_beats < expected_beats) @(posedge clk);
     block_cycles = (cycle - start_cycle) / job.blocks;
     $display("combining, %0d stored beats a block: %0d cycles a block for %0d llr beats",
@@ -931,7 +954,7 @@ module tb_harq;
     retry = again(job_a, 4000, 1);
     retry.expect_dep = 1;
     jobs.push_back(retry);
-    for (int index = first; index < jobs.size(); index++) run_job(index);
+    run_jobs(first, jobs.size() - 1);
 
     // B's write-back is acknowledged after the retry has failed
     for (int index = first; index < jobs.size(); index++) wait_idle(index);
@@ -974,7 +997,7 @@ module tb_harq;
     job = again(job_b, 400, 1);
     job.expect_dep = 1;
     jobs.push_back(job);
-    for (int index = first; index < jobs.size(); index++) run_job(index);
+    run_jobs(first, jobs.size() - 1);
     wait_idle(jobs.size() - 1);
     response_min = 20;
     response_max = 60;
@@ -983,7 +1006,7 @@ module tb_harq;
     job = plain_job(0, 384, 1, base, 9600);
     jobs.push_back(job);
     jobs.push_back(again(job, 9600, 1));
-    for (int index = first + 3; index < jobs.size(); index++) run_job(index);
+    run_jobs(first + 3, jobs.size() - 1);
     wait_idle(jobs.size() - 1);
     check_jobs(first, jobs.size() - 1);
   endtask
@@ -1030,7 +1053,7 @@ module tb_harq;
     job.expect_dep = 1;
     jobs.push_back(job);
 
-    for (int index = first; index < jobs.size(); index++) run_job(index);
+    run_jobs(first, jobs.size() - 1);
     wait_idle(jobs.size() - 1);
     check_jobs(first, jobs.size() - 1);
     check_memory();
@@ -1057,7 +1080,7 @@ module tb_harq;
     build_scenario();
     fork
       begin
-        for (int index = 0; index < jobs.size(); index++) run_job(index);
+        run_jobs(0, jobs.size() - 1);
       end
       begin
         while (jobs_started < jobs.size()) begin
@@ -1106,7 +1129,7 @@ module tb_harq;
       end
       start_cycle = cycle;
       start_beats = beats_out;
-      for (int index = first; index < jobs.size(); index++) run_job(index);
+      run_jobs(first, jobs.size() - 1);
       while (beats_out - start_beats < expected_beats) @(posedge clk);
       rate = real'(expected_beats) / real'(cycle - start_cycle);
       $display("throughput: %0d beats in %0d cycles, %.3f beats a cycle", expected_beats,
@@ -1138,7 +1161,7 @@ module tb_harq;
       job = again(job, 66 * 384, 1);
       jobs.push_back(job);
       jobs.push_back(again(job, 66 * 384, 1));
-      for (int index = first; index < jobs.size(); index++) run_job(index);
+      run_jobs(first, jobs.size() - 1);
       wait_idle(jobs.size() - 1);
       check_jobs(first, jobs.size() - 1);
       check_memory();
@@ -1188,9 +1211,9 @@ module tb_harq;
       jobs.push_back(plain_job(1, 208, 2, 64'h300000, 9000));
       jobs.push_back(again(jobs[jobs.size()-1], 10400, 1));
       in_valid_pct = 100;
-      run_job(killed + 1);
+      run_jobs(killed + 1, killed + 1);
       in_valid_pct = 85;
-      run_job(killed + 2);
+      run_jobs(killed + 2, killed + 2);
       wait_idle(jobs.size() - 1);
       check_jobs(killed + 1, jobs.size() - 1);
       check_memory();
@@ -1201,8 +1224,9 @@ module tb_harq;
     $finish;
   end
 
+  // A clean run ends near 510,000, so a hang stops at about four times that
   initial begin
-    #50000000;
+    #2000000;
     $fatal(1, "test-harq: simulation time-out");
   end
 

@@ -2,10 +2,14 @@ TESTS += test-harq
 
 HARQ_BUILD := $(BUILD)/harq
 
+# The run takes seconds, so the model compiles without optimization, which cuts its build
+# to about a fifth of the time at -O2
+HARQ_OPT := -MAKEFLAGS "OPT_FAST=-O0 OPT_GLOBAL=-O2"
+
 test-harq:
 	mkdir -p $(HARQ_BUILD)
 	verilator $(SIM_COVERAGE) --binary --timing -j 4 --assert -Wall -Wno-fatal -Wno-UNUSEDSIGNAL \
-		--x-assign unique --x-initial unique $(VERILATOR_OPT) --Mdir $(HARQ_BUILD)/obj \
+		--x-assign unique --x-initial unique $(HARQ_OPT) --Mdir $(HARQ_BUILD)/obj \
 		--top-module tb_harq rtl/lint.vlt rtl/pkg/sfec_pkg.sv rtl/intf/*.sv \
 		-f rtl/common/common.f -f rtl/common/common_sim.f -f rtl/harq/harq.f \
 		dv/unit/harq/tb_harq.sv > $(HARQ_BUILD)/build.log 2>&1 \
