@@ -60,13 +60,22 @@ FORCE:
 # variables, so a copy recompiles only the C++ that its fault changes. The unit tests whose
 # models prebuild does not make start ahead of their planted faults for the same reason, and
 # the coverage merge runs after everything else.
+
+# Flags of the top in CI and in every planted-fault copy, which must be the same for a copy
+# to find the clean top's objects in the cache. Output groups would put most of the model
+# into four large files, each recompiled whole for a fault in any line of it. Verilator's
+# DFG optimizer is left out, because its cycle breaking takes half of the top's
+# verilation, which every copy repeats.
+CI_TOPTB_FLAGS := --output-groups 0 -fno-dfg
+$(MUTANT_ALL) $(MUTANT_SHARES) mutants mutants-cache: export TOPTB_FLAGS = $(CI_TOPTB_FLAGS)
+
 CI_JOBS  := $(shell nproc)
 CI_MAKE  := COVERAGE=1 MUTANT_WARM=
 CI_ENV   := OBJCACHE=ccache CCACHE_DIR=$(MUTANT_CACHE) CCACHE_BASEDIR=$(CURDIR) CCACHE_NOHASHDIR=1 \
-            CCACHE_MAXSIZE=8G TOPTB_FLAGS="--output-groups 0"
-CI_LONG  := test-harq test-ldcore test-pscl test-dma test-tbcrc test-common test-top-throughput-retx lint \
-            test-ldrr test-host test-top-throughput
-CI_FIRST := $(CI_LONG) elab $(MUTANT_TOP)
+            CCACHE_MAXSIZE=8G TOPTB_FLAGS="$(CI_TOPTB_FLAGS)"
+CI_LONG  := elab test-ldcore test-pscl test-dma test-tbcrc test-common lint test-ldrr test-host test-harq \
+            $(filter test-top-throughput%,$(TESTS))
+CI_FIRST := $(CI_LONG) $(MUTANT_TOP)
 CI_ORDER  = $(CI_FIRST) $(filter-out $(CI_FIRST),$(MUTANT_TARGETS) $(FORMAL_TARGETS) $(TESTS))
 
 .PHONY: ci

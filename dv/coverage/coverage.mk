@@ -6,10 +6,12 @@ COVERAGE_DIR := $(abspath $(BUILD))/coverage
 COVERAGE_ON  := $(filter 1,$(COVERAGE))
 
 # The cover points of the test plan, bound into the top-level build and into the DMA's and
-# the list decoder's own
-COVERAGE_DMA_POINTS  := $(abspath dv/coverage/sfec_cover_dma_read.sv dv/coverage/sfec_cover_dma_unit.sv)
-COVERAGE_PSCL_POINTS := $(abspath $(wildcard dv/coverage/sfec_cover_pscl_*.sv))
-COVERAGE_POINTS      := $(abspath $(filter-out %_unit.sv,$(wildcard dv/coverage/sfec_cover_*.sv)))
+# the list decoder's own. Their paths stay relative, because Verilator writes each point's
+# file name into the model, and an absolute path would differ in every planted-fault copy
+# and cost it a recompile of those files.
+COVERAGE_DMA_POINTS  := dv/coverage/sfec_cover_dma_read.sv dv/coverage/sfec_cover_dma_unit.sv
+COVERAGE_PSCL_POINTS := $(wildcard dv/coverage/sfec_cover_pscl_*.sv)
+COVERAGE_POINTS      := $(filter-out %_unit.sv,$(wildcard dv/coverage/sfec_cover_*.sv))
 
 # Tests that simulate no RTL write no data
 COVERAGE_TESTS = $(filter-out test-model test-model-encode test-tables,$(TESTS))

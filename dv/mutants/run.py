@@ -51,12 +51,12 @@ environment = {key: value for key, value in os.environ.items()
 # With the tree's root as ccache's base folder, a compiler run in a copy's build folder sees
 # the same relative paths as in the tree's own, so a copy reuses every object that the caller's
 # clean build with the same make variables left in the cache, and recompiles only the files its
-# fault changes. The top is built without Verilator's output groups, which would put most of
-# the model into a few large files, each recompiled whole when one line in it changes.
+# fault changes. The top's Verilator flags (TOPTB_FLAGS) come from the caller's environment and
+# are not set here, because a copy built with other flags than the clean top misses the cache
+# in every file.
 if args.ccache:
     environment.update(OBJCACHE="ccache", CCACHE_DIR=str(pathlib.Path(args.ccache).resolve()),
-                       CCACHE_BASEDIR=str(root), CCACHE_NOHASHDIR="1", CCACHE_MAXSIZE="8G",
-                       TOPTB_FLAGS="--output-groups 0")
+                       CCACHE_BASEDIR=str(root), CCACHE_NOHASHDIR="1", CCACHE_MAXSIZE="8G")
 
 
 def copy_tree(destination):
@@ -134,7 +134,7 @@ def prove(copy, basis):
 # COMPILER CACHE
 def warm_cache():
     """Build the warm target once in a clean copy, under a lock that parallel runs share."""
-    digest = hashlib.sha256(" ".join(args.make_args).encode())
+    digest = hashlib.sha256(" ".join(args.make_args + [environment.get("TOPTB_FLAGS", "")]).encode())
     for path in sorted(root.glob("rtl/**/*")) + [root / "dv/tb/top.mk"]:
         if path.is_file():
             digest.update(path.as_posix().encode() + path.read_bytes())
