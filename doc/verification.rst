@@ -32,17 +32,19 @@ Running the tests
   honoured), in the order given, and reports each target's wall and processor time
   and the sum of processor time over all targets.
 - The ``ci`` target starts the longest targets first, so that no long target starts
-  last on an otherwise idle machine: the unit tests by length, ``elab`` and the planted
-  faults with a top-level test (``CI_FIRST`` in the Makefile). The planted faults of
-  the units follow, and the top-level tests are short and fill the gaps at the end.
+  last on an otherwise idle machine: ``elab``, the unit tests by length, every
+  top-level throughput test and the planted faults with a top-level test (``CI_FIRST``
+  in the Makefile). The planted faults of the units follow, and the other top-level
+  tests are short and fill the gaps at the end.
 - Every Verilator model of ``make ci`` compiles through one compiler cache
   (``build/ccache``, ``OBJCACHE=ccache`` with the tree's root as ccache's base
-  folder), and the top is built without Verilator's output groups. The planted-fault
-  copies build with the same variables, coverage included, so each copy finds the
-  objects of CI's own clean build in the cache and recompiles only the files its fault
-  changes. The unit tests whose model ``make prebuild`` does not build (``test-harq``,
-  ``test-dma``, ``test-tbcrc``, ``test-common``, ``test-host``) start ahead of their
-  planted faults for that reason.
+  folder). The planted-fault copies build with the same variables, coverage included,
+  so each copy finds the objects of CI's own clean build in the cache and recompiles
+  only the files its fault changes. The unit tests whose model ``make prebuild`` does
+  not build (``test-harq``, ``test-dma``, ``test-tbcrc``, ``test-common``,
+  ``test-host``) start ahead of their planted faults for that reason. The top's
+  Verilator flags for CI and for the copies are set once, as ``CI_TOPTB_FLAGS`` in the
+  Makefile, and the planted-fault targets pass them to ``run.py``.
 - A single test runs as ``make test-<name>``. Each builds in its own folder under
   ``$(BUILD)``, which is ``build/`` unless given on the command line.
 
@@ -565,10 +567,11 @@ Planted faults in the top-level harness
 
 Sixteen rows name a top-level test, because ``sfec_ldenc``, ``sfec_pfront``,
 ``sfec_penc`` and the encode side of ``sfec_tbcrc`` have no testbench of their own.
-The top-level tests themselves are short (``make test-top-enc-bounds`` takes about 6
-processor-seconds), but a clean build of the full top takes about 10
-processor-minutes (``make build/toptb/obj/Vsfec_top``), so a build per row does not
-fit CI on two cores. We compared three remedies:
+The top-level tests themselves are short (``test-top-enc-bounds``,
+``test-top-enc-cpl-hold``, ``test-top-pdec-mix`` and ``test-top-penc-mix`` take 7 to
+13 processor-seconds with coverage), but a clean build of the full top takes about 12
+processor-minutes (``make COVERAGE=1 build/toptb/obj/Vsfec_top``), so a build per row
+does not fit CI on two cores. We compared three remedies:
 
 - A reduced-lane top (``Lanes`` below 384) shrinks the engines, but the mix tests of
   rings 2 and 3 decode ring 0 jobs with Z up to 384, which a narrow engine cannot
@@ -576,22 +579,37 @@ fit CI on two cores. We compared three remedies:
   did not measure its build.
 - A shorter directed test saves little, because the build dominates.
 - A compiler cache saves most of the build, and is what we use. With the cache
-  filled, a top-level row costs 1.5 to 2.5 processor-minutes with coverage
-  (``make COVERAGE=1 mutant-M35``, ``mutant-M36`` and ``mutant-M44``), against 6 with
-  Verilator's output groups.
+  filled, a top-level row costs 1 to 2.5 processor-minutes with coverage (``make
+  COVERAGE=1 mutant-M35`` and the other top-level rows), of which Verilator takes
+  about 45 seconds.
 
 Every copy is built with ccache (``OBJCACHE=ccache``), with the tree's root as
 ccache's base folder, so each copy compiles under the same relative paths as the tree
 itself. Outside CI, the first top-level row builds the clean top once in a copy of its
 own under a lock (``make mutants-cache``, or ``--warm`` of ``run.py``). In CI the top
 of ``make prebuild`` fills the cache instead. A later copy then recompiles only the
-generated C++ files whose text its fault changes. Verilator is
-run in every copy, which is not cached. The copies are verilated with
-``--output-groups 0``, because Verilator otherwise concatenates its output into four
-large files, and a fault in any of them recompiles that whole quarter of the model.
+generated C++ files whose text its fault changes, one to four of about 120.
+Verilator is run in every copy, which is not cached. Three settings keep a copy's
+build short:
+
+- The copies are verilated with ``--output-groups 0``, because Verilator otherwise
+  concatenates its output into four large files, and a fault in any of them
+  recompiles that whole quarter of the model.
+- They are verilated with ``-fno-dfg``. The cycle breaking of Verilator's DFG
+  optimizer took 52 of the 100 processor-seconds of the top's verilation, and the
+  top-level tests run as fast without it (``test-top-throughput`` in 76
+  processor-seconds against 78).
+- The cover-point files are given to Verilator by relative path. Verilator writes the
+  file name of every point into the model, so an absolute path differs in every copy
+  and cost each copy a recompile of the largest construction file.
+
+A copy whose fault changes the model's class header (a signal added, removed or
+widened) recompiles every file, because each one includes that header through the
+precompiled header. No row of the table does so on this tree.
+
 The cache folder is ``build/ccache`` and the stamp of the clean build hashes the RTL,
-``dv/tb/top.mk`` and the make variables of the copies, so a change to the harness
-alone does not fill the cache again.
+``dv/tb/top.mk``, the make variables of the copies and the top's Verilator flags, so
+a change to the harness alone does not fill the cache again.
 
 The rows of ``sfec_ldenc`` and of the encode side of ``sfec_tbcrc`` (M35 and M37 to
 M42) name ``test-top-enc-bounds``, which has one-block TBs, blocks that send every
@@ -788,8 +806,7 @@ build folder, and each test target writes the points of all its runs to
 ``COVERAGE`` changes. ``make coverage-check`` merges the data and fails when lines or
 branches are below 90% of the design, when a cover point of the plan is missed, or when
 a test that simulates RTL left no data file. ``make coverage`` runs every test with
-``COVERAGE=1`` and then ``coverage-check``. Planted-fault copies always build without
-coverage.
+``COVERAGE=1`` and then ``coverage-check``.
 
 ``dv/coverage/summary.py`` counts a source point once however many instances carry it,
 and a point is hit if any instance in any test runs it. A source line is hit when a
