@@ -69,10 +69,15 @@ FORCE:
 CI_TOPTB_FLAGS := --output-groups 0 -fno-dfg
 $(MUTANT_ALL) $(MUTANT_SHARES) mutants mutants-cache: export TOPTB_FLAGS = $(CI_TOPTB_FLAGS)
 
+# Every make run of CI and of the planted-fault copies reads the interpreter's own path from
+# the environment. A version manager's python3 wrapper cost each make run about 1.5
+# processor-seconds in the file-list calls alone, and CI starts about 250 of them.
+CI_PYTHON  = $(shell $(PYTHON) -c "import sys; print(sys.executable)")
+
 CI_JOBS  := $(shell nproc)
 CI_MAKE  := COVERAGE=1 MUTANT_WARM=
-CI_ENV   := OBJCACHE=ccache CCACHE_DIR=$(MUTANT_CACHE) CCACHE_BASEDIR=$(CURDIR) CCACHE_NOHASHDIR=1 \
-            CCACHE_MAXSIZE=8G TOPTB_FLAGS="$(CI_TOPTB_FLAGS)"
+CI_ENV    = OBJCACHE=ccache CCACHE_DIR=$(MUTANT_CACHE) CCACHE_BASEDIR=$(CURDIR) CCACHE_NOHASHDIR=1 \
+            CCACHE_MAXSIZE=8G TOPTB_FLAGS="$(CI_TOPTB_FLAGS)" PYTHON=$(CI_PYTHON)
 CI_LONG  := elab test-ldcore test-pscl test-dma test-tbcrc test-common lint test-ldrr test-host test-harq \
             $(filter test-top-throughput%,$(TESTS))
 CI_FIRST := $(CI_LONG) $(MUTANT_TOP)

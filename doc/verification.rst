@@ -44,7 +44,9 @@ Running the tests
   not build (``test-harq``, ``test-dma``, ``test-tbcrc``, ``test-common``,
   ``test-host``) start ahead of their planted faults for that reason. The top's
   Verilator flags for CI and for the copies are set once, as ``CI_TOPTB_FLAGS`` in the
-  Makefile, and the planted-fault targets pass them to ``run.py``.
+  Makefile, and the planted-fault targets pass them to ``run.py``. CI also hands every
+  make run the interpreter's own path as ``PYTHON``, because a version manager's
+  ``python3`` wrapper doubled the time each make run spends reading the Makefiles.
 - A single test runs as ``make test-<name>``. Each builds in its own folder under
   ``$(BUILD)``, which is ``build/`` unless given on the command line.
 
