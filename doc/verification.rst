@@ -570,7 +570,7 @@ Planted faults in the top-level harness
 Sixteen rows name a top-level test, because ``sfec_ldenc``, ``sfec_pfront``,
 ``sfec_penc`` and the encode side of ``sfec_tbcrc`` have no testbench of their own.
 The top-level tests themselves are short (``test-top-enc-bounds``,
-``test-top-enc-cpl-hold``, ``test-top-pdec-mix`` and ``test-top-penc-mix`` take 7 to
+``test-top-enc-cpl-hold``, ``test-top-pdec-mix`` and ``test-top-penc-mix`` take 5 to
 13 processor-seconds with coverage), but a clean build of the full top takes about 12
 processor-minutes (``make COVERAGE=1 build/toptb/obj/Vsfec_top``), so a build per row
 does not fit CI on two cores. We compared three remedies:
@@ -583,7 +583,7 @@ does not fit CI on two cores. We compared three remedies:
 - A compiler cache saves most of the build, and is what we use. With the cache
   filled, a top-level row costs 1 to 2.5 processor-minutes with coverage (``make
   COVERAGE=1 mutant-M35`` and the other top-level rows), of which Verilator takes
-  about 45 seconds.
+  about 40 processor-seconds.
 
 Every copy is built with ccache (``OBJCACHE=ccache``), with the tree's root as
 ccache's base folder, so each copy compiles under the same relative paths as the tree
