@@ -815,6 +815,7 @@ const std::vector<Entry> kTests = {
     {"penc-mix", test_encode_mix, 2000000},
     {"cpl-window", test_cpl_window, 1500000},
     {"dr1-all-slots", test_all_slots, 3000000},
+    {"enc-short", test_encode_case, 8000},
 };
 
 }  // namespace

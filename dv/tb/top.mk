@@ -30,6 +30,10 @@ TOPTB_LIST += harq-ring-order:146 harq-trim:147 harq-trim-edges:148 harq-split-s
   harq-tag-wrap:154 harq-sticky-order:155 \
   throughput-retx1:150 throughput-z96:151 throughput-combine:152 throughput-z192:156
 
+# Short encode jobs with a watchdog near their clean length, for the planted faults that stall
+# the encoder
+TOPTB_LIST += enc-short:500
+
 TOPTB_NAMES   := $(foreach t,$(TOPTB_LIST),$(firstword $(subst :, ,$(t))))
 TOPTB_TARGETS := $(addprefix test-top-,$(TOPTB_NAMES))
 toptb_seed     = $(lastword $(subst :, ,$(filter $(1):%,$(TOPTB_LIST))))
