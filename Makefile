@@ -65,8 +65,10 @@ FORCE:
 # to find the clean top's objects in the cache. Output groups would put most of the model
 # into four large files, each recompiled whole for a fault in any line of it. Verilator's
 # DFG optimizer is left out, because its cycle breaking takes half of the top's
-# verilation, which every copy repeats.
-CI_TOPTB_FLAGS := --output-groups 0 -fno-dfg
+# verilation, which every copy repeats. Large functions are split, because GCC at -O2 took
+# over a minute on each sequential block of 10,000 lines or more, in the clean build and
+# again in every copy whose fault lands in one.
+CI_TOPTB_FLAGS := --output-groups 0 -fno-dfg --output-split-cfuncs 2000
 $(MUTANT_ALL) $(MUTANT_SHARES) mutants mutants-cache: export TOPTB_FLAGS = $(CI_TOPTB_FLAGS)
 
 # Every make run of CI and of the planted-fault copies reads the interpreter's own path from
