@@ -571,27 +571,29 @@ Sixteen rows name a top-level test, because ``sfec_ldenc``, ``sfec_pfront``,
 ``sfec_penc`` and the encode side of ``sfec_tbcrc`` have no testbench of their own.
 The top-level tests themselves are short (``test-top-enc-bounds``,
 ``test-top-enc-cpl-hold``, ``test-top-pdec-mix`` and ``test-top-penc-mix`` take 5 to
-13 processor-seconds with coverage), but a clean build of the full top takes about 12
-processor-minutes (``make COVERAGE=1 build/toptb/obj/Vsfec_top``), so a build per row
-does not fit CI on two cores. We compared three remedies:
+13 processor-seconds with coverage), but a clean build of the full top with CI's flags
+takes about 8 processor-minutes (``make COVERAGE=1 build/toptb/obj/Vsfec_top``), so a
+build per row does not fit CI on two cores. We compared three remedies:
 
 - A reduced-lane top (``Lanes`` below 384) shrinks the engines, but the mix tests of
   rings 2 and 3 decode ring 0 jobs with Z up to 384, which a narrow engine cannot
   take, and a fault would then be judged on a configuration that is not shipped. We
   did not measure its build.
-- A shorter directed test saves little, because the build dominates.
+- A shorter directed test saves little, because the build dominates, except for a
+  fault that stalls the encoder, whose run lasts until the harness gives up. Those
+  rows name short tests with a tight watchdog (below).
 - A compiler cache saves most of the build, and is what we use. With the cache
-  filled, a top-level row costs 1 to 2.5 processor-minutes with coverage (``make
+  filled, a top-level row costs 50 to 95 processor-seconds with coverage (``make
   COVERAGE=1 mutant-M35`` and the other top-level rows), of which Verilator takes
-  about 40 processor-seconds.
+  about 40.
 
 Every copy is built with ccache (``OBJCACHE=ccache``), with the tree's root as
 ccache's base folder, so each copy compiles under the same relative paths as the tree
 itself. Outside CI, the first top-level row builds the clean top once in a copy of its
 own under a lock (``make mutants-cache``, or ``--warm`` of ``run.py``). In CI the top
 of ``make prebuild`` fills the cache instead. A later copy then recompiles only the
-generated C++ files whose text its fault changes, one to four of about 120.
-Verilator is run in every copy, which is not cached. Three settings keep a copy's
+generated C++ files whose text its fault changes (one of about 130 for M44).
+Verilator is run in every copy, which is not cached. Four settings keep a copy's
 build short:
 
 - The copies are verilated with ``--output-groups 0``, because Verilator otherwise
@@ -604,6 +606,11 @@ build short:
 - The cover-point files are given to Verilator by relative path. Verilator writes the
   file name of every point into the model, so an absolute path differs in every copy
   and cost each copy a recompile of the largest construction file.
+- Functions are split at 2,000 statements (``--output-split-cfuncs 2000``). Without
+  it, each sequential block of the top is one function of 10,000 to 15,000 lines, and
+  GCC at ``-O2`` took 75 processor-seconds on the one that M44 changes, against 4 for
+  the file that M44 changes with the split. The split also halves the clean build
+  (491 processor-seconds against 1,012), and the top-level tests run as fast.
 
 A copy whose fault changes the model's class header (a signal added, removed or
 widened) recompiles every file, because each one includes that header through the
@@ -613,13 +620,15 @@ The cache folder is ``build/ccache`` and the stamp of the clean build hashes the
 ``dv/tb/top.mk``, the make variables of the copies and the top's Verilator flags, so
 a change to the harness alone does not fill the cache again.
 
-The rows of ``sfec_ldenc`` and of the encode side of ``sfec_tbcrc`` (M35 and M37 to
-M42) name ``test-top-enc-bounds``, which has one-block TBs, blocks that send every
-column, error responses on the first and the last coded-bit burst of a job, and a
-cycle watchdog of 40,000 cycles against a clean run of about 5,600. A fault that
-hangs the encoder is caught by the harness's limit of 20,000 cycles without a
-completion, long before the run's wall-clock limit. The rows of ``sfec_pfront`` and
-``sfec_penc`` name the mix test of their ring.
+M35 names ``test-top-enc-bounds``, which has one-block TBs, blocks that send every
+column, error responses on the first and the last coded-bit burst of a job, and
+catches it in its first 3,000 cycles. The other rows of ``sfec_ldenc`` and of the
+encode side of ``sfec_tbcrc`` (M37 and M39 to M42) stall the encoder or corrupt its
+first block. They name ``test-top-enc-short``, four TBs of one and two blocks on
+both graphs whose clean run takes about 2,500 cycles, with a watchdog of 8,000
+cycles. Under ``test-top-enc-bounds`` a stall was caught only by the harness's limit
+of 20,000 cycles without a completion. The rows of ``sfec_pfront`` and ``sfec_penc``
+name the mix test of their ring.
 
 M36 lets the encoder's write stage take a B response while the end of a finished job
 waits for its completion record, and names ``test-top-enc-cpl-hold``. That test holds
@@ -627,7 +636,8 @@ the B responses of ring 1's completion records until the encoder has written not
 for 3,000 cycles, so the ring's window of 16 completion writes fills and the coded-bit
 responses of later jobs arrive behind it. A response taken early leaves the last job
 without its end, which the harness's limit of 40,000 cycles without a completion
-catches.
+catches. A version with 18 TBs and a tight watchdog let M36 survive, so the row keeps
+the full test.
 
 M44 gives the second stage of the rate-recovery walk in ``sfec_pfront`` a valid index
 in the first cycle after reset, which writes a stray LLR into the codeword banks.
@@ -1095,6 +1105,8 @@ Test targets
        records held until the encoder has written nothing for 3,000 cycles. It fails
        unless 16 completion writes of the ring are open at once and a coded-bit
        response arrives while they are.
+   * - ``test-top-enc-short``
+     - one-block and two-block TBs of both graphs with a watchdog of 8,000 cycles
    * - ``test-top-enc-invalid``
      - 14 failing descriptors between valid jobs, touching nothing but their slots
    * - ``test-top-enc-err-read``, ``test-top-enc-err-write``
