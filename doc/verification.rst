@@ -520,6 +520,12 @@ Unit testbenches
        ``in_ready`` and ``out_valid`` low in reset. A third run sends the N = 1,024,
        A = 300, E = 1,000 codeword alone and fails above 4,096 cycles from the first
        accepted input beat to the last output beat.
+   * - ``test-pscl-reduced``
+     - ``sfec_pscl`` built with 16 processing elements per path and N up to 256, the
+       configuration laid out for sign-off
+     - the same checks as ``test-pscl`` on 71 codewords that fit it, three seeds, one
+       with a reset in mid-decode. Codes with an all-information node larger than 16
+       positions are left out, because this build takes rate-1 nodes of one word only
    * - ``test-model``
      - the reference model
      - see Reference model above
@@ -1243,6 +1249,8 @@ Test targets
        read bursts are outstanding at once.
    * - ``test-pscl``
      - ``sfec_pscl`` alone, with the cycle target of the N = 1,024 codeword
+   * - ``test-pscl-reduced``
+     - ``sfec_pscl`` at 16 processing elements per path and N up to 256
    * - ``test-top-pdec-modes``
      - repetition, puncturing and shortening at every N from 32 to 1,024, with and
        without PC bits, and two low-SNR jobs
