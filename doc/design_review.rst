@@ -5,7 +5,9 @@ The plan was reviewed before design work by reviewers who had no part in it and
 were given only the requirements and the plan. They worked concrete cases through it
 and reported the faults they could show. A second review added five more cases, a
 review of the HARQ read-ahead and batched write-back three (H-1 to H-3), and a review
-of the early block command and the read-ahead across jobs one more (H-4). The table
+of the early block command and the read-ahead across jobs one more (H-4), and a
+review of the quartered output buffer of the LDPC engines four low ones (O-1 to O-4),
+besides the specification gaps it listed, which the design specification now closes. The table
 keeps each case, its severity, the fix, and the test or run that covers it.
 Tests named ``test-top-*`` are top-level tests (``make test``).
 
@@ -174,3 +176,35 @@ Tests named ``test-top-*`` are top-level tests (``make test``).
        and a bound assertion requires every blocker to be a valid entry.
      - ``test-top-harq-tag-wrap`` (40 rounds, A's release swept over the cycles
        around J's decision)
+   * - O-1
+     - Group A at Z = 96 with early termination commits A1 to A3 early and A0 late,
+       and A0 drains behind a Z = 384 block of the other engine. Group B converges at
+       once. B0 waits for quarter 0, and B1 to B3 wait behind it, lowest segment
+       first, although their quarters are free.
+     - low
+     - The read-out takes the lowest candidate segment whose quarters are free, and a
+       bound assertion (``a_lowest_free_candidate``) requires it.
+     - ``test-ldcore`` (groups of four at Z = 32 with the output stalled 97% of
+       cycles; the read-out passes over a draining segment three times)
+   * - O-2
+     - The RAM table still listed the hard-decision output on register-file macros.
+     - low
+     - The table lists eight quarter arrays of 96 x 22 in flops.
+     - reading of ``doc/design.rst``
+   * - O-3
+     - The busy definition used terms the interface specification does not define
+       and left the cycles around a wait open, so the counters could not be checked
+       exactly.
+     - low
+     - The definition is given by events at the ports: the read-out ends at the CRC
+       verdict, and an engine is not busy from the first cycle its waiting blocks all
+       lack room up to the cycle of the beat that frees it.
+     - ``test-top-throughput-stall`` (a bound per write-stall window)
+   * - O-4
+     - A queued block could have streamed with the tags of the group loaded after it,
+       were the queue to point into the bank's segment records. The design keeps a
+       copy in each queue entry, and no test loaded a bank while four blocks waited.
+     - low
+     - The specification states the copy, and the test now reaches the case.
+     - ``test-ldcore`` (a bank loads while four committed blocks wait, tags varied in
+       every field)
