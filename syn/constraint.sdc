@@ -16,9 +16,9 @@ set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
 
 # MACRO HOLD MARGIN
-# Hold is checked with 30 ps more uncertainty at the macro clock pins. The flow repairs
-# hold on global-route parasitics, and detailed routing then took up to 20 ps from the
-# address and enable pins of the register files in sfec_host, whose clock pins are late.
+# Hold is checked with 30 ps more uncertainty at the macro clock pins, whose clocks arrive
+# late. The corner check after routing reads the same margin, so the allowance for what
+# detailed routing takes is HOLD_SLACK_MARGIN in config.mk.
 set macro_clocks [get_pins -of_objects [get_cells -hierarchical -filter "ref_name =~ fake*"] \
   -filter "name =~ *clk"]
 if { [llength $macro_clocks] > 0 } {
