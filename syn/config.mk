@@ -26,10 +26,6 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export CORE_UTILIZATION    = 40
 export PLACE_DENSITY       = 0.55
 export MACRO_PLACE_HALO    = 2 2
-# Hold is repaired to 30 ps above the SDC's check at clock-tree synthesis and global
-# routing, because detailed routing later took up to 20 ps of hold from the register-file
-# pins of sfec_host, and the corner check after routing has no repair step.
-export HOLD_SLACK_MARGIN   = 30
 # The interface ports of a unit outnumber the pin positions at the default spacing of
 # two tracks (sfec_host has 5,490 ports on a 410 um die edge), so pins may take every track.
 export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks

@@ -16,9 +16,11 @@ set_output_delay -max $output_max -clock clk [all_outputs]
 set_output_delay -min $output_min -clock clk [all_outputs]
 
 # MACRO HOLD MARGIN
-# Hold is checked with 30 ps more uncertainty at the macro clock pins, whose clocks arrive
-# late. The corner check after routing reads the same margin, so the allowance for what
-# detailed routing takes is HOLD_SLACK_MARGIN in config.mk.
+# Hold is repaired with 30 ps more uncertainty at the macro clock pins, and the corner
+# check after routing takes it off again. The flow repairs hold on global-route
+# parasitics, and detailed routing then took up to 20 ps from the address and enable
+# pins of the register files in sfec_host. A margin on every endpoint instead stopped
+# clock-tree synthesis of sfec_tbcrc_enc at the resizer's buffer limit.
 set macro_clocks [get_pins -of_objects [get_cells -hierarchical -filter "ref_name =~ fake*"] \
   -filter "name =~ *clk"]
 if { [llength $macro_clocks] > 0 } {
