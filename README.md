@@ -40,8 +40,9 @@ list decoder and ring 3 encodes DCI and PBCH polar codewords.
   multi-block jobs, a read-after-write interlock per process, and a poison table that
   changes in ring order and is trimmed by clean write-backs.
 - Two layered normalized min-sum engines with three layers in flight, a hazard
-  scoreboard, early termination on a zero syndrome with a passing CRC, and lane
-  packing of two or four blocks at small lifting sizes.
+  scoreboard, early termination on a zero syndrome with a passing CRC, lane
+  packing of two or four blocks at small lifting sizes, and an output buffer in lane
+  quarters, so that the blocks of a packed bank drain while the next is read out.
 - Desegmentation with CB CRC, TB CRC by shift-combine over blocks that finish out of
   order, and in-order retire.
 - LDPC encoding: TB CRC at 64 bits a cycle, segmentation with CB CRC24B and fillers,
@@ -99,12 +100,10 @@ Tests and planted faults that fail today are listed with their reasons in
 build out of `build/`.
 
 `.ci/run` on a clean clone of this tree, under `taskset -c 0,1` with an empty home
-folder, took 75 minutes 53 seconds, with 169 targets passed, none failed and one known
-failure; the targets took 133 processor-minutes after an 8-minute build of every
-model. This is over the 60-minute limit (see Known issues). Other jobs shared the
-8-core machine during the run: the full-size synthesis on one core with 11 GB, and
-until its 27th minute a layout, whose memory pushed the page cache out until the
-kernel killed it. The requirements aim at half an hour.
+folder and nothing else running on the 8-core machine, took 65 minutes 39 seconds,
+with 175 targets passed and none failed. The targets took 108 processor-minutes after
+a build of every model of about 10 minutes. This is over the 60-minute limit and the
+45 minutes aimed at (see Known issues). The requirements aim at half an hour.
 
 Other targets, run by hand:
 
@@ -129,29 +128,32 @@ buffer (interface specification, Global registers).
 
 | Measure | Target | Measured | Run |
 | --- | --- | --- | --- |
-| Decoded throughput, 200 BG1 blocks, Z = 384, five rows, Qm = 4, 8 iterations, ET off, first transmissions with write-back, 200-cycle read latency | 4.0 Gb/s | 6.66 Gb/s at 333 MHz (200 blocks in 84,266 cycles) | `make test-top-throughput` |
-| Engine busy in the same run | 85% each | 97.8% and 97.8% | `make test-top-throughput` |
+| Decoded throughput, 200 BG1 blocks, Z = 384, five rows, Qm = 4, 8 iterations, ET off, first transmissions with write-back, 200-cycle read latency | 4.0 Gb/s | 6.66 Gb/s at 333 MHz (200 blocks in 84,187 cycles) | `make test-top-throughput` |
+| Engine busy in the same run | 85% each | 97.9% and 97.9% | `make test-top-throughput` |
 | Engine cycles per block and per iteration in the same run | | 824 and 103 | `make test-top-throughput` |
-| The same 200 blocks as RV2 retransmissions combining with stored RV0 values and writing back (Ncb limited to 9,600) | 4.0 Gb/s, 85% busy, applied as for first transmissions | 6.65 Gb/s, 97.7% and 97.7% | `make test-top-throughput-retx` |
-| 200 single-block retransmissions at Z = 384 combining with write-back, each on its own process, same conditions | 4.0 Gb/s, 85% busy | 6.66 Gb/s (84,293 cycles), 97.8% and 97.8% | `make test-top-throughput-retx1` |
-| 25 combine-only TBs of eight blocks at Z = 384, same conditions | 4.0 Gb/s, 85% busy | 6.65 Gb/s (84,343 cycles), 97.7% and 97.7% | `make test-top-throughput-combine` |
+| The same 200 blocks as RV2 retransmissions combining with stored RV0 values and writing back (Ncb limited to 9,600) | 4.0 Gb/s, 85% busy, applied as for first transmissions | 6.66 Gb/s, 97.9% and 97.9% | `make test-top-throughput-retx` |
+| 200 single-block retransmissions at Z = 384 combining with write-back, each on its own process, same conditions | 4.0 Gb/s, 85% busy | 6.66 Gb/s (84,251 cycles), 97.8% and 97.8% | `make test-top-throughput-retx1` |
+| 25 combine-only TBs of eight blocks at Z = 384, same conditions | 4.0 Gb/s, 85% busy | 6.66 Gb/s (84,199 cycles), 97.9% and 97.9% | `make test-top-throughput-combine` |
 | 200 single-block retransmissions at Z = 96, packed four to a bank, same conditions | 85% busy | 95.2% and 95.0%, 5.63 Gb/s, 124 cycles a block | `make test-top-throughput-z96` |
 | 200 single-block retransmissions at Z = 192, packed two to a bank, same conditions | 85% busy | 97.5% and 95.6%, 6.27 Gb/s, 223 cycles a block | `make test-top-throughput-z192` |
+| The 200 blocks of `test-top-throughput` with random W and B backpressure and three 12,000-cycle W stalls: rise of the two busy counters in each stall against blocks seen at the ports times busy cycles per block | within the bound | 2,831, 3,344 and 2,798 against 8,240, 9,064 and 8,240 (4.80 Gb/s, 70.5% busy, targets not applied) | `make test-top-throughput-stall` |
+| `HARQ_CTRL[0]` written before fetch, during decode and during write-back of combining and write-back jobs, B responses held | the interface specification's results | every job's status and data as specified | `make test-top-harq-clear-flight` |
 | All 32 DMA read slots held at the top level | 32 | 32 (host 4, LLR 8, HARQ 13, encode 1, polar decode 6 bursts) | `make test-top-dr1-all-slots` |
 | HARQ write-back decided in the cycle after an older overlapping entry is released, 40 offsets, job tags wrapping | no hang, model's results | passes (the design hung before the fix, design review H-4) | `make test-top-harq-tag-wrap` |
 | HARQ sticky flag: retransmission on another process rung before the setting job completed, then after a `sync`, then after `HARQ_CTRL[0]` | either result, then HARQ_DEP, then combining | combined (checked against the model without the flag), HARQ_DEP, combined | `make test-top-harq-sticky-order` |
-| HARQ unit, multi-block jobs at 200-cycle latencies | | 1,062 cycles a block for four 297-beat blocks, 371 for 113-beat blocks | `make test-harq` |
+| HARQ unit, multi-block jobs at 200-cycle latencies | | 1,063 cycles a block for four 297-beat blocks, 371 for 113-beat blocks | `make test-harq` |
 | Rate recovery, BG1 Z = 384, E = 9,600 | | 325 cycles per block | `make test-ldrr` |
 | BLER 1e-2 gap of the bit-exact model to py3gpp's floating-point decoder, 8 iterations, BG1 R = 1/3, 1/2, 0.9 | 0.25 dB | −0.17, −0.07, +0.03 dB | `make bler` |
 | The same for BG2 R = 1/3, 1/2 | 0.25 dB | −0.07, −0.01 dB | `make bler` |
 | The same for BG2 R = 0.9, points next to 1e-2 good to ±0.02 dB (one standard deviation) | 0.25 dB | +0.247 ± 0.018 dB (model 5.544 ± 0.011 dB, py3gpp 5.297 ± 0.014 dB) | `make bler-precise` |
 | SCL decoder, N = 1,024, L = 8, A = 300, E = 1,000, first input beat to last output beat | 4,096 cycles | 2,387 cycles | `make test-pscl` |
+| SCL decoder built for layout (16 processing elements per path, N up to 256), N = 256, A = 40, E = 250 | | 788 cycles, 71 codewords bit-exact | `make test-pscl-reduced` |
 | BLER 1e-2 gap of the bit-exact model to a floating-point SCL decoder with L = 8, UCI A = 12, 19, 300 (E = 64, 240, 1,000), 20,000 frames or 100 errors a point | 0.25 dB | +0.03, +0.01, +0.02 dB | `make bler-polar` |
 | LDPC encode, BG1 Z = 384, rate near 1/3, doorbell to completion | | 1,222 cycles for one block, 627 per block in a four-block TB | `make test-top-enc-cycles` |
 | The same at rate near 0.9 | | 618 cycles for one block, 292 per block in a four-block TB | `make test-top-enc-cycles` |
 | Polar encode, DCI AL 1 and AL 16, doorbell to completion | | 93 and 96 cycles for one job, 72 and 73 per job back to back | `make test-top-enc-cycles` |
-| Line coverage of the design over every unit and top-level test | 90% | 95.6% (2,918 of 3,053 points), lowest unit common 83.1% | `make coverage-check` in `make ci` |
-| Branch coverage of the design over the same tests | 90% | 98.4% (2,085 of 2,118), lowest unit common 95.4% | `make coverage-check` in `make ci` |
+| Line coverage of the design over every unit and top-level test | 90% | 95.4% (2,947 of 3,089 points), lowest unit common 83.1% | `make coverage-check` in `make ci` |
+| Branch coverage of the design over the same tests | 90% | 98.5% (2,102 of 2,134), lowest unit common 95.4% | `make coverage-check` in `make ci` |
 | Cover points of the test plan reached | all | 33 of 33 | `make coverage-check` in `make ci` |
 | Formal, host completion writes in ring order, once each, after OKAY, halt on a failed write, written within two ready cycles | proof | proved for traces of any length (k-induction) | `make formal-host_cpl` |
 | Formal, descriptor fetch order and data | proof | bounded, 16 cycles from reset | `make formal-host_fetch` |
@@ -198,10 +200,13 @@ runs its proof instead of its test.
 | --- | --- | --- | --- |
 | M01 to M30 | common, host, dma, tbcrc, ldrr, ldctl, ldcore | each unit's own | 26 caught, M05 and M06 proved equivalent by eqy, M18 and M30 waived as equivalent with the reasons in `dv/mutants/waivers.tsv` |
 | M31 to M34 | `sfec_harq` | `test-harq` | M31 and M34 caught, M32 proved equivalent by eqy, M33 proved unobservable by SymbiYosys (`make formal-m33`) |
-| M35 to M42 | `sfec_ldenc`, encode side of `sfec_tbcrc` | `test-top-enc-bounds`, M36 `test-top-enc-cpl-hold` | M35 to M37 and M39 to M42 caught, M38 proved equivalent by eqy |
+| M35 to M42 | `sfec_ldenc`, encode side of `sfec_tbcrc` | M35 `test-top-enc-bounds`, M36 `test-top-enc-cpl-hold`, the others `test-top-enc-short` | M35 to M37 and M39 to M42 caught, M38 proved equivalent by eqy |
 | M43 to M46 | `sfec_pfront` | `test-top-pdec-mix` | all four caught, M44 by an assertion of `sfec_pfront_chk` |
 | M47 to M50 | `sfec_pscl` | `test-pscl` | all four caught |
 | M51 to M54 | `sfec_penc` | `test-top-penc-mix` | all four caught |
+
+The read-out change of `sfec_ldctl` rewrote the line of M23. Its row carries the same
+operator on the rewritten line rather than a newly drawn one.
 
 ### Synthesis
 
@@ -217,22 +222,31 @@ synthesized alone with its interface ports at the top.
 | `sfec_tbcrc` | 81,217 | 13,172 | +1,129 ps | `make synth SFEC_TOP=sfec_tbcrc` |
 | encode side of `sfec_tbcrc` (`sfec_tbcrc_enc`) | 27,448 | 4,740 | +975 ps | `make synth SFEC_TOP=sfec_tbcrc_enc` |
 | `sfec_dma` | 57,075 | 16,825 | +633 ps after sizing | `make synth SFEC_TOP=sfec_dma` |
-| `sfec_ldctl`, 384 lanes | 191,232 | 25,374 | +802 ps | `make synth SFEC_TOP=sfec_ldctl` |
-| `sfec_ldcore`, 384 lanes | 638,140 | 167,644 | +856 ps | `make synth SFEC_TOP=sfec_ldcore` |
+| `sfec_ldctl`, 384 lanes | 190,449 | 25,345 | +802 ps | `make synth SFEC_TOP=sfec_ldctl` |
+| `sfec_ldcore`, 384 lanes | 659,688 | 175,224 | +177.8 ps | `make synth SFEC_TOP=sfec_ldcore` |
 | `sfec_ldenc` | 120,919 | 22,771 | +927 ps | `make synth SFEC_TOP=sfec_ldenc` |
 | `sfec_pfront` | 133,247 | 28,122 | +1,297 ps | `make synth SFEC_TOP=sfec_pfront` |
 | `sfec_penc` | 84,913 | 9,922 | +760 ps | `make synth SFEC_TOP=sfec_penc` |
-| `sfec_pscl` | 634,321 | 84,056 | +512 ps | `make synth SFEC_TOP=sfec_pscl` |
-| `sfec_top`, 384 lanes, this tree before the last three RTL changes (see Known issues) | 2,737,853 | 597,093 | +108.3 ps | `make synth` |
+| `sfec_ldcore`, 32 lanes | 46,521 | 13,807 | +217.5 ps | `make synth SFEC_TOP=sfec_ldcore SFEC_LANES=32` |
+| `sfec_pscl` | 643,908 | 85,243 | +474 ps | `make synth SFEC_TOP=sfec_pscl` |
+| `sfec_pscl`, 16 processing elements per path, N up to 256 | 240,385 | 30,899 | +709 ps | `make synth SFEC_TOP=sfec_pscl SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` |
+| `sfec_top`, 384 lanes, an earlier tree (see Known issues) | 2,737,853 | 597,093 | +108.3 ps | `make synth` |
 
-The engine's run took 33 minutes and 3.1 GB. The worst slack is taken after the
+The engine's run took 43 minutes and 3.1 GB. The worst slack is taken after the
 electrical repair of `syn/timing.tcl`. For `sfec_harq`, `sfec_ldctl` and `sfec_ldrr`
 it is a path from or to a port, measured against the 0.9 ns port budget; their worst
-paths between registers have +1,195, +1,887 and +1,617 ps. In `sfec_ldcore` the paths
-into the falling-edge registers of the store and the Q buffer have at least +1,020 ps
-of their half cycle and the paths out of them at least +856 ps, which is the unit's
-worst. The `sfec_pscl` figure is from its RTL before three small list-decoder fixes
-(see Known issues), the others from this tree.
+paths between registers have +1,195, +1,275 and +1,617 ps. In `sfec_ldcore` the
+worst path runs from an input port into a falling-edge register (the Q buffer read
+address), so it has half a cycle less the port budget; inside the top it starts at a
+register of `sfec_ldctl`. Paths from registers into the falling-edge registers of the
+banks, the store and the Q buffer have at least +965 ps, and the paths out of them at
+least +1,203 ps (+1,026 and +1,203 ps at 32 lanes). The output buffer of `sfec_ldctl`
+is built from flops (eight arrays of 96 x 22), which adds about 100,000 cells and
+11,000 um2 to the unit. The `sfec_pscl` figures are after electrical repair; before
+it, the read address that reaches all 90 path-memory tiles from one gate has
+−373 ps. The `sfec_tbcrc`, `sfec_tbcrc_enc`, `sfec_ldrr`, `sfec_harq`, `sfec_host`,
+`sfec_dma`, `sfec_ldenc`, `sfec_pfront` and `sfec_penc` figures are from an earlier
+run on RTL that this release changed only in bound checkers.
 
 ### Layout
 
@@ -241,24 +255,37 @@ one `syn/config.mk` and `syn/constraint.sdc`, with separate minimum and maximum 
 on every port, and then times the routed design with extracted parasitics at the WC
 and BC corners (`syn/corners.tcl`). Units under 40,000 cells after synthesis are laid
 out whole (`sfec_host`, `sfec_tbcrc_enc`), `sfec_ldcore` and `sfec_ldctl` at a reduced
-lane count (`SFEC_LANES`), and the others need reduced configurations. `make
+lane count (`SFEC_LANES`), `sfec_pscl` at reduced sizes (`SFEC_PSCL_LANES`,
+`SFEC_PSCL_LOG2N`), and the others need reduced configurations. `make
 pnr-report` prints the layout table from the flow's reports and fails on a missing
 report, an unparsed line, a corner report older than the routed design or a layout
-that is not clean. Hold at the macro clock pins is checked with 80 ps of clock
-uncertainty, 50 ps elsewhere, because detailed routing took up to 20 ps of hold from
-the register-file pins of `sfec_host` after the flow had repaired hold on global-route
-parasitics. `SFEC_CORES` sets the flow's thread count; fewer threads cut the memory of
-detailed routing. No layout on the present constraints has reached the end, so
-`make pnr-report` prints no table yet (see Known issues).
+that is not clean. The flow repairs hold with 80 ps of clock uncertainty at the
+macro clock pins and 50 ps elsewhere, and the corner check uses 50 ps everywhere,
+because detailed routing took up to 20 ps of hold from the register-file pins of
+`sfec_host` after the flow had repaired hold on global-route parasitics.
+`SFEC_CORES` sets the flow's thread count. Detailed routing of `sfec_host` peaked at
+9.6 GB with 4 threads, as with 8.
+
+| Unit | Cells after placement | Stage reached | WC setup / hold | BC setup / hold | Router DRC | Run |
+| --- | --- | --- | --- | --- | --- | --- |
+| `sfec_host`, whole | 28,288 and 9 macros, 4,512 um2 | routed, every net | +648 / +50.5 ps | +932 / −1.0 ps (4 endpoints, TNS −3.0 ps) | 0 | `make pnr SFEC_TOP=sfec_host` |
+| `sfec_tbcrc_enc`, whole | 29,254 with 12 macros, 5,015 um2 | global routing | +435 / +0.35 ps | | not routed | `make pnr SFEC_TOP=sfec_tbcrc_enc` |
+| `sfec_ldcore`, 32 lanes | 49,272 with 30 macros, 14,052 um2 | global routing | +497 / +0.21 ps | | not routed | `make pnr SFEC_TOP=sfec_ldcore SFEC_LANES=32` |
+
+The figures of the two units stopped at global routing are the flow's own at that
+stage, over both corners with the macro margin. No unit is clean yet, so `make
+pnr-report` fails (see Known issues).
 
 ## Known issues
 
 Each line is a missing feature, a missed or unmeasured target, or a weakness found
 by a test, a probe or by reading the design.
 
-- The full-size `sfec_top` (384 lanes) was synthesized from this tree before three RTL
-  changes (the HARQ blocker mask, the planner's four-bit divisions and the polar
-  build's search stage). `make synth` took 3 hours 16 minutes of Yosys with a peak of
+- The full-size `sfec_top` (384 lanes) was synthesized from an earlier tree, before
+  the HARQ blocker mask, the planner's four-bit divisions, the polar build's search
+  stage, the quartered output buffer of `sfec_ldctl` (about 100,000 cells more), the
+  registered macro inputs of `sfec_ldcore` and the grouped path memory of
+  `sfec_pscl`. `make synth` took 3 hours 16 minutes of Yosys with a peak of
   11.9 GB and about 20 minutes of timing. It meets 3.0 ns before placement with +108.3
   ps after electrical repair and no violating endpoint. The 14 endpoints under +335 ps
   are all in the lightest-row search of `sfec_polar_build` in `sfec_penc`, which the
@@ -266,33 +293,29 @@ by a test, a probe or by reading the design.
   in `sfec_pscl`'s path ordering at +593 ps. Before the repair the worst slack is
   −219.5 ps, all of it at the read enables of the 90 path-memory tiles of `sfec_pscl`,
   driven by one gate.
-- No block has been laid out to the end on the present constraints.
-  `make pnr SFEC_TOP=sfec_host` (whole, 28,190 cells with 9 macros, 4,498 um2 after
-  placement) routed every net with no DRC violation before the macro hold margin
-  above, with setup +657 and +929 ps and hold +49.9 and −19.9 ps (TNS −157.5 ps) at
-  WC and BC from `syn/corners.tcl`. With the margin, hold is met through global
-  routing (restarted from clock-tree synthesis on the placed design, not from
-  synthesis), but detailed routing, which needs about 9.5 GB, was stopped or killed
-  for memory three times beside the full-size synthesis.
-- `make pnr SFEC_TOP=sfec_ldcore SFEC_LANES=32` (46,007 cells, 30 macros) stops in
-  clock-tree synthesis after two attempts. The check-node store and the Q buffer now
-  meet hold, but the LLR bank write-data pins miss it by up to 228 ps at 807 endpoints:
-  the macro clock arrives about 176 ps after the driving flops. Hold repair fixes them
-  with 4,497 buffers, but 13 cannot be placed beside the bank macros, and grouping the
-  macro clock sinks left two clock buffers unplaced.
-- `make pnr SFEC_TOP=sfec_tbcrc_enc` (whole, 27,448 cells) reached global routing with
-  setup +811 ps and hold +0.26 ps and has not been detail-routed. `sfec_dma`,
-  `sfec_tbcrc`, `sfec_ldrr`, `sfec_harq`, `sfec_ldctl`, `sfec_ldenc`, `sfec_pfront`
-  and `sfec_penc` have not been laid out, and `sfec_pscl` has no reduced configuration
-  for layout, because its sizes are package constants used in types across eleven
-  files.
-- The LLR bank write inputs of `sfec_ldcore` are not registered on the falling edge
-  beside the macros as the check-node store's and the Q buffer's are, and they fail
-  hold in the 32-lane layout (see the layout item).
-- The `sfec_pscl` synthesis figure is from its RTL before three small list-decoder
-  fixes. A rerun on this tree was stopped after 20 minutes in ABC on the LLR memory
-  block, for lack of time beside the full-size synthesis.
-- `make gate-test` and `make gate-reset` have not run on an `sfec_top` netlist. The
+- No unit passes layout sign-off. `sfec_host` routed every net with no DRC violation
+  and misses hold at BC by 1.0 ps at four flop-to-flop endpoints of its descriptor
+  fetch (TNS −3.0 ps): global routing left them at about zero and detailed routing
+  took about 1 ps. A second attempt with a small hold margin for the whole design,
+  restarted from clock-tree synthesis, has not run (detailed routing alone takes
+  about two hours). `sfec_tbcrc_enc` and `sfec_ldcore` at 32 lanes reached global
+  routing with setup and hold met and have not been detail-routed. With its bank
+  inputs registered, the 32-lane engine now passes clock-tree synthesis, where it
+  stopped twice before on hold at the bank pins. `sfec_dma`, `sfec_tbcrc`,
+  `sfec_ldrr`, `sfec_harq`, `sfec_ldctl`, `sfec_ldenc`, `sfec_pfront`, `sfec_penc`
+  and `sfec_pscl` have not been laid out.
+- The reduced configuration of `sfec_pscl` (16 processing elements per path, N up to
+  256) still has 240,385 cells, far more than routes here, because the LLR memory,
+  the partial sums and the path memory shrink little with the lane count. The
+  smallest legal size (8 per path, N up to 128) has been neither tested nor
+  synthesized. The reduced build decodes rate-1 nodes of one word only, so it is not
+  bit-exact with the reference model on codes with a larger all-information node,
+  and `test-pscl-reduced` leaves such codes out. It exists for layout only.
+- In `sfec_pscl` the read address still reaches all 90 path-memory tiles from one
+  gate (−373 ps before electrical repair, +474 ps after it, in the unit's run).
+- `make gate-test` and `make gate-reset` have not run on an `sfec_top` netlist, and the
+  reduced `sfec_top` they need (32 lanes and the reduced list decoder) has not been
+  synthesized. The
   reset check from X passed on the netlist of `sfec_host`. Measured there, a Verilator
   build gives 1.2 kB of C++ per cell and Icarus needs 11 kB of memory per cell, so the
   full top needs about 2 GB of C++ and about 19 GB for Icarus. `test-top-gate` runs
@@ -314,31 +337,40 @@ by a test, a probe or by reading the design.
   any read) is caught only by an assertion of `sfec_pfront_chk`, not at the ports.
 - The line figure of `common` (83.1%) is low because the constant functions that
   choose a macro in `sfec_ram_1p` and `sfec_ram_1r1w` run only at elaboration; they are
-  counted as missed, not excluded. The tests listed as known failures write no
-  coverage data.
+  counted as missed, not excluded.
 - The BG2 R = 0.9 gap of +0.247 ± 0.018 dB (`make bler-precise`) meets the 0.25 dB
   target on the point estimate, but 0.25 dB lies within one standard deviation.
-- CI took 75 minutes 53 seconds on two cores of a loaded machine, over the 60-minute
-  limit and far from the half hour the requirements aim at. The largest shares were
-  the first top-level planted fault (M35, 25 processor-minutes, because its copy
-  rebuilt the whole top instead of taking it from the shared compiler cache; the
-  cause is not found), `make elab` (9 processor-minutes and 14 minutes of wall time
-  under memory pressure), the HARQ unit testbench (8.5 processor-minutes) and the 20
-  top-level planted faults (68 processor-minutes in all). The run has not been
-  repeated on an idle machine.
+- CI took 65 minutes 39 seconds on two cores of an idle machine, over the 60-minute
+  limit and the 45 minutes aimed at, after two rounds of cuts (a lighter HARQ unit
+  build, one set of top-level flags without Verilator's DFG pass and with split
+  functions, cover-point paths that let planted-fault copies hit the compiler cache,
+  and a short encode test for five rows). The new tests of this release add about 5
+  processor-minutes. The largest shares were planted fault M42 (486 processor-seconds,
+  because its copy recompiled most of the top instead of a few files; the cause is
+  not found, and its neighbour M41 on the next line took 73), `make elab` (340), M38's
+  equivalence proof (200), and the throughput runs (97 to 174 each).
 - A combining job on another region, rung before a job that sets the HARQ sticky flag
   has completed, may combine or fail with HARQ_DEP (interface specification, HARQ).
-  The harness's check that a HARQ_DEP job read no HARQ data credits each read burst
-  to every combining job whose region holds it, so it is exact only while no other
-  job reads an overlapping region at that time.
-- The harness bounds engine busy only by the cycles from the first LLR read to the
-  last payload write of the timed jobs. The throughput runs never stall writes, so
-  they do not tell the busy definition from the older one that counted output
-  waits. `HARQ_CTRL[0]` is tested only with no jobs in flight.
+- The ports do not say which job a HARQ read serves (one AXI ID, and the
+  specification leaves the order across jobs free), so the harness counts HARQ reads
+  per beat: once no ring 0 job is in flight, every beat must have been read exactly
+  as often as its completed combining jobs need. A read by a HARQ_DEP job is always
+  caught but named only where no other job in flight shares the beat, and it can be
+  hidden where that job shares beats with a combining job that ends with AXI_ERROR.
+- `make test-top-throughput-stall` bounds the rise of the busy counters in each write
+  stall. That a counter which also counted the waits for output-buffer room would
+  exceed the bound (about 24,000 against under 9,500) is argued in the verification
+  notes and has not been shown by a run. `test-top-harq-clear-flight` allows 64
+  cycles between a job's last HARQ write response and its poison decision, for which
+  the interface specification gives no bound.
+- At Z = 96 the four read-outs of a packed bank run one at a time through one CRC
+  unit (about 116 cycles a group), and the 16-entry TB table of `sfec_tbcrc` was full
+  in 44% of the cycles of `make test-top-throughput-z96`, so packed Z = 96 blocks
+  reach 5.63 Gb/s against 6.66 Gb/s at Z = 384, with both engines 95% busy.
 - A TB whose blocks do not fit one HARQ batch (more than nine blocks of 113 stored
   beats, or more than three at the largest stride of 297) turns from writes back to
   reads inside the TB, which costs the batch's write-back, a write response and a read
-  latency (`make test-harq`: 1,062 cycles a block for four 297-beat blocks).
+  latency (`make test-harq`: 1,063 cycles a block for four 297-beat blocks).
 - Stored values are read ahead from the early block command, so a job that fails
   still reads the stored values of its blocks already decided.
 - The planner's divisions take six cycles each (four quotient bits a cycle), which
@@ -360,11 +392,8 @@ by a test, a probe or by reading the design.
   Z = 48, rate 1/3). Ring 1 uses a full second copy of the planner.
 - The host delivers at most one descriptor every third cycle to each ring, because of
   the single output register behind its shared queue RAM.
-- The DMA-client rules are still written out in `sfec_host_chk`, `sfec_harq_chk` and
-  `sfec_ldrr_chk` instead of the shared client checkers.
-- The Q buffer of `sfec_ldcore` has one falling-edge write-enable flop and one set of
-  address flops for all 54 of its tiles (969 ps slew before placement at 384 lanes),
-  unlike the check-node store's flops per 32-lane group.
+- The Q buffer of `sfec_ldcore` has one register-file RAM per 32-lane group, which
+  takes 60 `fakeregfile_64x64` tiles per engine at 384 lanes instead of 54.
 - The UCI BLER figures cover PC bits only up to N = 256, where codes with PC bits
   exist. The design review's polar case (R2-1) is checked against the model, not
   against the floating-point decoder.
