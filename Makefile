@@ -95,7 +95,7 @@ ci:
 # SFEC_TOP may name a unit, which is then synthesized alone with its interface ports
 # at the top. SFEC_LANES sets the engine width of sfec_top, sfec_ldctl and sfec_ldcore,
 # and only their build folders carry it. SFEC_PSCL_LANES and SFEC_PSCL_LOG2N set the lanes
-# per path and the largest code of sfec_pscl alone, whose folder carries them the same way.
+# per path and the largest code of sfec_pscl, alone or inside sfec_top.
 # SFEC_CORES sets the flow's thread count, and fewer threads cut the memory that detailed
 # routing takes.
 SFEC_TOP        ?= sfec_top
@@ -104,15 +104,20 @@ SFEC_PSCL_LANES ?= 64
 SFEC_PSCL_LOG2N ?= 10
 SFEC_CORES      ?= $(shell nproc)
 LANE_UNITS       = sfec_top sfec_ldctl sfec_ldcore
-PSCL_UNIT        = $(filter $(SFEC_TOP),sfec_pscl)
+PSCL_SIZES       = $(SFEC_PSCL_LANES)_$(SFEC_PSCL_LOG2N)
+PSCL_REDUCED     = $(filter-out 64_10,$(PSCL_SIZES))
+# sfec_pscl's folder always carries its sizes, and sfec_top's only when they are reduced.
 SYN_NAME         = $(SFEC_TOP)$(if $(filter $(SFEC_TOP),$(LANE_UNITS)),_$(SFEC_LANES))$(if \
-                   $(PSCL_UNIT),_$(SFEC_PSCL_LANES)_$(SFEC_PSCL_LOG2N))
+                   $(filter sfec_pscl,$(SFEC_TOP)),_$(PSCL_SIZES))$(if \
+                   $(filter sfec_top,$(SFEC_TOP)),$(if $(PSCL_REDUCED),_$(PSCL_SIZES)))
+SYN_PARAMS       = $(if $(filter $(SFEC_TOP),$(LANE_UNITS)),Lanes $(SFEC_LANES))$(if \
+                   $(filter sfec_pscl,$(SFEC_TOP)),Lanes $(SFEC_PSCL_LANES) MaxLog2N $(SFEC_PSCL_LOG2N))$(if \
+                   $(filter sfec_top,$(SFEC_TOP)),$(if $(PSCL_REDUCED), PsclLanes $(SFEC_PSCL_LANES) \
+                   PsclMaxLog2N $(SFEC_PSCL_LOG2N)))
 SYN_DIR     = $(abspath $(BUILD))/synth/$(SYN_NAME)
 FLOW        = $(MAKE) -C $(SYN_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
               SFEC_ROOT=$(CURDIR) SFEC_TOP=$(SFEC_TOP) SFEC_NAME=$(SYN_NAME) \
-              SFEC_FILES=$(SYN_DIR)/files.f \
-              SFEC_PARAMS="$(if $(filter $(SFEC_TOP),$(LANE_UNITS)),Lanes $(SFEC_LANES))$(if \
-              $(PSCL_UNIT),Lanes $(SFEC_PSCL_LANES) MaxLog2N $(SFEC_PSCL_LOG2N))" \
+              SFEC_FILES=$(SYN_DIR)/files.f SFEC_PARAMS="$(SYN_PARAMS)" \
               NUM_CORES=$(SFEC_CORES) WORK_HOME=$(SYN_DIR)
 
 .PHONY: synth pnr pnr-report

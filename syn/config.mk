@@ -23,6 +23,11 @@ export CORNERS             = WC BC
 export WC_LIB_FILES        = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Hold is repaired to 5 ps over zero on every endpoint, because detailed routing took about
+# 1 ps from flop-to-flop paths that the repair on global-route parasitics had left at zero
+# (four endpoints of sfec_host at BC). The corner check after routing is at zero.
+export HOLD_SLACK_MARGIN   = 5
+
 export CORE_UTILIZATION    = 40
 export PLACE_DENSITY       = 0.55
 export MACRO_PLACE_HALO    = 2 2

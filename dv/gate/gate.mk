@@ -1,7 +1,8 @@
 # GATE-LEVEL TESTS (outside CI)
-# GATE_NETLIST names the synthesized sfec_top. Both targets read it with the ASAP7 cell models
-# of the flow and the macro models in rtl/common/macros.
-GATE_NETLIST ?= $(abspath $(BUILD))/synth/sfec_top_$(SFEC_LANES)/results/asap7/sfec_top_$(SFEC_LANES)/base/1_2_yosys.v
+# GATE_NETLIST names the synthesized sfec_top of the same SFEC_LANES, SFEC_PSCL_LANES and
+# SFEC_PSCL_LOG2N. Both targets read it with the ASAP7 cell models of the flow and the macro
+# models in rtl/common/macros.
+GATE_NETLIST ?= $(abspath $(BUILD))/synth/$(SYN_NAME)/results/asap7/$(SYN_NAME)/base/1_2_yosys.v
 GATE_DIR     := $(BUILD)/gate
 GATE_BIN     := $(GATE_DIR)/obj/Vsfec_top
 GATE_CASE    := dv/tests/cases/gate.case
