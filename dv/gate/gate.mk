@@ -1,7 +1,7 @@
 # GATE-LEVEL TESTS (outside CI)
 # GATE_NETLIST names the synthesized sfec_top of the same SFEC_LANES, SFEC_PSCL_LANES and
-# SFEC_PSCL_LOG2N. Both targets read it with the ASAP7 cell models of the flow and the macro
-# models in rtl/common/macros.
+# SFEC_PSCL_LOG2N. Both targets read it with the cells of the flow's ASAP7 library and the
+# macro models in rtl/common/macros.
 GATE_NETLIST ?= $(abspath $(BUILD))/synth/$(SYN_NAME)/results/asap7/$(SYN_NAME)/base/1_2_yosys.v
 GATE_DIR     := $(BUILD)/gate
 GATE_BIN     := $(GATE_DIR)/obj/Vsfec_top
@@ -35,14 +35,46 @@ gate-rtl: $(GATE_RTL_BIN)
 
 # HARNESS ON THE NETLIST
 # The netlist holds no checkers, so the harness and the reference model do all the checking.
-# The cell models' specify blocks are ignored by Verilator, and their UDP tables are supported.
-$(GATE_BIN): $(GATE_NETLIST) $(TOPTB_DEPS) $(SFEC_MODEL_LIB)
+# Verilator is two-state, so each cell is taken as the function that the flow's Liberty files
+# give it, read by Yosys. The Verilog cell models' UDP flops took about ten times the C++ and
+# three times the Verilator memory per cell on the netlist of sfec_host.
+# Even so, the whole netlist in one piece needs about 18 kB of Verilator memory per cell, so
+# every kept module of GATE_BLOCK_CELLS cells or more is verilated on its own (--hierarchical).
+# Escaped names are made plain first, because Verilator's wrappers for those blocks print port
+# names unescaped, and every module gets its own file, so that each block reads only its own
+# subtree through -y.
+GATE_LIBERTY  = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_,AO_RVT_TT_nldm_211120.lib.gz \
+                INVBUF_RVT_TT_nldm_220122.lib.gz OA_RVT_TT_nldm_211120.lib.gz SIMPLE_RVT_TT_nldm_211120.lib.gz \
+                SEQ_RVT_TT_nldm_220123.lib)
+GATE_SPLIT   := $(GATE_DIR)/netlist
+GATE_BLOCK_CELLS ?= 20000
+GATE_OPT     ?= -O0
+
+$(GATE_DIR)/cells.v:
 	@mkdir -p $(GATE_DIR)
-	$(VERILATOR) --cc --exe --build -j $(GATE_JOBS) -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
+	$(YOSYS) -q -p "$(foreach lib,$(GATE_LIBERTY),read_liberty -ignore_miss_func $(lib);) write_verilog -noattr $@"
+
+$(GATE_SPLIT)/sfec_top.v: $(GATE_NETLIST)
+	rm -rf $(GATE_SPLIT)
+	@mkdir -p $(GATE_SPLIT)
+	perl -pe 's/\\(\S+)/my $$n = $$1; $$n =~ s{([^A-Za-z0-9_])}{sprintf("_%02x_", ord($$1))}ge; $$n/ge' $< | \
+	  awk '/^module /{name = $$2; sub(/\(.*/, "", name); file = "$(GATE_SPLIT)/" name ".v"} \
+	       file {print > file} /^endmodule/ {close(file); file = ""}'
+	test -f $@
+
+$(GATE_DIR)/blocks.vlt: $(GATE_SPLIT)/sfec_top.v
+	( echo '`verilator_config'; for file in $(GATE_SPLIT)/*.v; do \
+	    cells=$$(grep -cE '^ +[A-Za-z0-9_]+_ASAP7_75t_R ' $$file); name=$$(basename $$file .v); \
+	    if [ $$name != sfec_top ] && [ $$cells -ge $(GATE_BLOCK_CELLS) ]; then \
+	      echo "hier_block -module \"$$name\""; fi; done ) > $@
+
+$(GATE_BIN): $(GATE_DIR)/cells.v $(GATE_DIR)/blocks.vlt $(GATE_MACROS) $(TOPTB_DEPS) $(SFEC_MODEL_LIB)
+	$(VERILATOR) --cc --exe --build --hierarchical -j $(GATE_JOBS) -Wno-fatal -Wno-lint -Wno-style \
 	  --x-assign unique --x-initial unique --top-module sfec_top -Mdir $(GATE_DIR)/obj -o Vsfec_top \
+	  -MAKEFLAGS "OPT_FAST=$(GATE_OPT) OPT_SLOW=$(GATE_OPT) OPT_GLOBAL=$(GATE_OPT)" \
 	  -CFLAGS "-std=c++17 -I$(abspath dv/tb) -I$(SFEC_MODEL_INC) -I$(abspath include)" \
-	  $(GATE_CELLS) $(GATE_MACROS) $(GATE_NETLIST) $(abspath $(TOPTB_SRCS)) $(SFEC_MODEL_LIB) \
-	  > $(GATE_DIR)/build.log 2>&1 || (tail -40 $(GATE_DIR)/build.log; false)
+	  $(GATE_DIR)/blocks.vlt $(GATE_DIR)/cells.v $(GATE_MACROS) -y $(GATE_SPLIT) $(GATE_SPLIT)/sfec_top.v \
+	  $(abspath $(TOPTB_SRCS)) $(SFEC_MODEL_LIB) > $(GATE_DIR)/build.log 2>&1 || (tail -40 $(GATE_DIR)/build.log; false)
 
 gate-test: $(GATE_BIN)
 	@mkdir -p $(GATE_DIR)/cases
