@@ -1276,34 +1276,61 @@ Test targets
 
 Targets outside ``make test``: ``lint``, ``elab``, ``mutants``, ``mutants-<unit>``,
 ``mutant-<id>``, ``formal``, ``coverage``, ``bler``, ``bler-precise``,
-``bler-polar``, ``model-lib``, ``synth``, ``pnr``, ``pnr-report``, ``gate-test`` and
-``gate-reset``.
+``bler-polar``, ``model-lib``, ``synth``, ``pnr``, ``pnr-report``, ``gate-test``,
+``gate-reset`` and ``gate-rtl``.
 ``make throughput`` is a short name for ``test-top-throughput``.
 
 Gate-level tests
 ----------------
 
-Two targets run the synthesized ``sfec_top`` outside CI. ``GATE_NETLIST`` names the
-netlist, by default the one that ``make synth`` writes under ``build/synth``. Both
-read it with the ASAP7 standard-cell models of the flow (RVT) and the macro models in
-``rtl/common/macros``.
+Two targets run the synthesized ``sfec_top`` outside CI, and a third runs the same
+test on the RTL at the netlist's sizes. ``GATE_NETLIST`` names the netlist, by
+default the one that ``make synth`` writes under ``build/synth``. ``SFEC_LANES``,
+``SFEC_PSCL_LANES`` and ``SFEC_PSCL_LOG2N`` must be the sizes it was synthesized
+with. The macros are the models in ``rtl/common/macros``.
 
 - ``make gate-test`` builds the top-level harness on the netlist with Verilator and
-  runs the test ``gate``: one LDPC decode of a single BG2 block, one LDPC encode, one
-  UCI decode with A = 19 and one DCI encode, posted together. Records, payloads and
-  coded bits are compared with the model as in every top-level test. The netlist
-  carries no checkers, so the harness and its bus monitor do all the checking. The
-  same test runs on the RTL as ``test-top-gate``.
+  runs the test ``gate``. Records, payloads and coded bits are compared with the
+  model as in every top-level test. The netlist carries no checkers, so the harness
+  and its bus monitor do all the checking.
 - ``make gate-reset`` runs ``dv/gate/sfec_gate_reset_tb.sv`` in Icarus, where every
   flop and RAM word starts at X. Reset is held for 16 cycles, then the inputs idle
   for 64 cycles, then the ID register is read. Every cycle, every AXI valid and ready
   of both ports and the four interrupts must be known. In reset the memory port's
   valids and the AXI4-Lite readies and valids must be low, and after it BREADY and
   RREADY must be high and ``irq`` zero, as the interface specification requires.
+- ``make gate-rtl`` builds the RTL top with its checkers at the given sizes and runs
+  the test ``gate``, so that a reduced top is shown to work before its netlist
+  exists. ``test-top-gate`` runs the same test on the shipped top in CI.
 
-A Verilator build costs far more per cell on a netlist than on RTL, and Icarus needs
-about 11 kB of memory per cell to elaborate, so both targets are sized for a machine
-with room to spare. The README gives the measured rates.
+The test ``gate`` posts one job on each ring together: an LDPC decode of a single BG2
+block with Z = 32 and three iterations, an LDPC encode of a BG2 block with Z = 72, a
+UCI decode with A = 19 and E = 240 (N = 256, with PC bits) and a DCI encode with
+A = 40. Every job fits the reduced top that is synthesized for these runs (``Lanes``
+32, ``PsclLanes`` 16, ``PsclMaxLog2N`` 8). Its engines take Z only up to their lanes.
+The interface specification describes the 384-lane block and has no descriptor
+check for a larger Z, and the 32-lane RTL completes a decode with Z = 72 as
+CRC_FAIL. The encoder and the polar encoder do not depend on these sizes. The UCI
+code has no all-information node larger than 16 positions, so the reduced list
+decoder is bit-exact with the model on it (see Reduced sizes in the design notes).
+
+Icarus reads the ASAP7 Verilog cell models of the flow (RVT), whose UDPs carry X.
+Verilator is two-state, so ``gate-test`` reads each cell instead as the function
+that the flow's Liberty files give it, written out by Yosys (``read_liberty``). On
+the netlist of ``sfec_host`` (22,203 cells) the Verilog models gave 3.5 times the
+C++ (29.7 against 8.4 MB), 3.3 times the compile time at ``-O0`` and a third more
+Verilator memory. We compared the two sets once in Icarus for all 192
+cells of the RVT library, exhaustively for the combinational cells and over 64
+random clock cycles for the sequential ones, and they agree.
+
+Even with these cells, Verilator needs about 18 kB of memory per cell for a netlist
+verilated in one piece, so ``gate-test`` verilates every kept module of
+``GATE_BLOCK_CELLS`` cells or more (20,000 by default) on its own
+(``--hierarchical``). Escaped names are made plain first, because Verilator's
+wrappers for such blocks print port names unescaped, and every module gets a file of
+its own, which each block reads through ``-y``. ``GATE_JOBS`` sets the parallel
+verilations and compiles, and ``GATE_OPT`` (``-O0``) the C++ optimization, because
+the test runs about 2,000 cycles. Icarus needs about 11 kB of memory per cell.
 
 What is not verified
 --------------------

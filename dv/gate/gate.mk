@@ -36,8 +36,8 @@ gate-rtl: $(GATE_RTL_BIN)
 # HARNESS ON THE NETLIST
 # The netlist holds no checkers, so the harness and the reference model do all the checking.
 # Verilator is two-state, so each cell is taken as the function that the flow's Liberty files
-# give it, read by Yosys. The Verilog cell models' UDP flops took about ten times the C++ and
-# three times the Verilator memory per cell on the netlist of sfec_host.
+# give it, read by Yosys. On the netlist of sfec_host the Verilog cell models gave 3.5 times
+# the C++ and a third more Verilator memory.
 # Even so, the whole netlist in one piece needs about 18 kB of Verilator memory per cell, so
 # every kept module of GATE_BLOCK_CELLS cells or more is verilated on its own (--hierarchical).
 # Escaped names are made plain first, because Verilator's wrappers for those blocks print port

@@ -114,6 +114,7 @@ Other targets, run by hand:
 | `make bler`, `make bler-precise`, `make bler-polar` | BLER curves on the model |
 | `make synth`, `make pnr`, `make pnr-report` | synthesis, layout and the layout table |
 | `make gate-test`, `make gate-reset` | the top-level test `gate` on a synthesized netlist, and reset from X in Icarus |
+| `make gate-rtl` | the test `gate` on the RTL at the sizes of a netlist (`SFEC_LANES`, `SFEC_PSCL_LANES`, `SFEC_PSCL_LOG2N`) |
 
 The design is described in `doc/design.rst`, its ports, registers and numeric rules
 in `doc/interface.rst`, the verification in `doc/verification.rst` and the design
