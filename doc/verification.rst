@@ -1319,18 +1319,41 @@ Verilator is two-state, so ``gate-test`` reads each cell instead as the function
 that the flow's Liberty files give it, written out by Yosys (``read_liberty``). On
 the netlist of ``sfec_host`` (22,203 cells) the Verilog models gave 3.5 times the
 C++ (29.7 against 8.4 MB), 3.3 times the compile time at ``-O0`` and a third more
-Verilator memory. We compared the two sets once in Icarus for all 192
-cells of the RVT library, exhaustively for the combinational cells and over 64
-random clock cycles for the sequential ones, and they agree.
+Verilator memory. We compared the two sets once in Icarus for all 192 cells that
+the Liberty files give a function, exhaustively for the combinational cells and over
+64 random clock cycles for the sequential ones, and they agree.
 
-Even with these cells, Verilator needs about 18 kB of memory per cell for a netlist
-verilated in one piece, so ``gate-test`` verilates every kept module of
-``GATE_BLOCK_CELLS`` cells or more (20,000 by default) on its own
-(``--hierarchical``). Escaped names are made plain first, because Verilator's
-wrappers for such blocks print port names unescaped, and every module gets a file of
-its own, which each block reads through ``-y``. ``GATE_JOBS`` sets the parallel
-verilations and compiles, and ``GATE_OPT`` (``-O0``) the C++ optimization, because
-the test runs about 2,000 cycles. Icarus needs about 11 kB of memory per cell.
+Even with these cells, Verilator needed about 18 kB of memory per cell on that
+netlist in one piece, so ``gate-test`` verilates every kept module of
+``GATE_BLOCK_CELLS`` cells or more (5,000 by default) on its own
+(``--hierarchical``), one at a time. Escaped names are made plain first, because
+Verilator's wrappers for such blocks print port names unescaped, and every module
+gets a file of its own, which each block reads through ``-y``. The first pass still
+reads the whole netlist to find the blocks, so the blocks bound the memory only
+after it. ``GATE_JOBS`` sets the compile jobs and ``GATE_OPT`` (``-O0``) the C++
+optimization, because the test runs about 2,000 cycles. Icarus needs about 11 kB of
+memory per cell.
+
+The reduced top was synthesized from the RTL of this release with ``make synth
+SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8`` to 1,142,158 cells and 316
+macros, of which 14 kept modules hold 20,000 cells or more (the largest,
+``sfec_pscl_llr``, 90,561). The runs so far:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``make gate-rtl SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8``
+     - passes, the four jobs complete in 1,685 cycles, built in 2 minutes 56 seconds
+       with two jobs at a peak of 0.4 GB
+   * - ``make test-top-gate`` (384 lanes, N up to 1,024)
+     - passes, 1,666 cycles
+   * - ``make gate-test`` on the reduced netlist
+     - stopped in the first verilation pass, which had passed 4.4 GB after one
+       minute, for lack of memory beside a layout
+   * - ``make gate-reset`` on the reduced netlist
+     - not started, because Icarus needs about 12.5 GB at 11 kB per cell
 
 What is not verified
 --------------------

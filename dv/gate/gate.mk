@@ -38,8 +38,8 @@ gate-rtl: $(GATE_RTL_BIN)
 # Verilator is two-state, so each cell is taken as the function that the flow's Liberty files
 # give it, read by Yosys. On the netlist of sfec_host the Verilog cell models gave 3.5 times
 # the C++ and a third more Verilator memory.
-# Even so, the whole netlist in one piece needs about 18 kB of Verilator memory per cell, so
-# every kept module of GATE_BLOCK_CELLS cells or more is verilated on its own (--hierarchical).
+# Even so, a netlist in one piece needs about 18 kB of Verilator memory per cell, so every
+# kept module of GATE_BLOCK_CELLS cells or more is verilated on its own (--hierarchical).
 # Escaped names are made plain first, because Verilator's wrappers for those blocks print port
 # names unescaped, and every module gets its own file, so that each block reads only its own
 # subtree through -y.
@@ -47,7 +47,7 @@ GATE_LIBERTY  = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_,A
                 INVBUF_RVT_TT_nldm_220122.lib.gz OA_RVT_TT_nldm_211120.lib.gz SIMPLE_RVT_TT_nldm_211120.lib.gz \
                 SEQ_RVT_TT_nldm_220123.lib)
 GATE_SPLIT   := $(GATE_DIR)/netlist
-GATE_BLOCK_CELLS ?= 20000
+GATE_BLOCK_CELLS ?= 5000
 GATE_OPT     ?= -O0
 
 $(GATE_DIR)/cells.v:
@@ -68,13 +68,16 @@ $(GATE_DIR)/blocks.vlt: $(GATE_SPLIT)/sfec_top.v
 	    if [ $$name != sfec_top ] && [ $$cells -ge $(GATE_BLOCK_CELLS) ]; then \
 	      echo "hier_block -module \"$$name\""; fi; done ) > $@
 
+# The blocks are verilated one at a time, which bounds the memory by the largest of them, and
+# then compiled with GATE_JOBS jobs.
 $(GATE_BIN): $(GATE_DIR)/cells.v $(GATE_DIR)/blocks.vlt $(GATE_MACROS) $(TOPTB_DEPS) $(SFEC_MODEL_LIB)
-	$(VERILATOR) --cc --exe --build --hierarchical -j $(GATE_JOBS) -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) --cc --exe --hierarchical -j 1 -Wno-fatal -Wno-lint -Wno-style \
 	  --x-assign unique --x-initial unique --top-module sfec_top -Mdir $(GATE_DIR)/obj -o Vsfec_top \
-	  -MAKEFLAGS "OPT_FAST=$(GATE_OPT) OPT_SLOW=$(GATE_OPT) OPT_GLOBAL=$(GATE_OPT)" \
 	  -CFLAGS "-std=c++17 -I$(abspath dv/tb) -I$(SFEC_MODEL_INC) -I$(abspath include)" \
 	  $(GATE_DIR)/blocks.vlt $(GATE_DIR)/cells.v $(GATE_MACROS) -y $(GATE_SPLIT) $(GATE_SPLIT)/sfec_top.v \
 	  $(abspath $(TOPTB_SRCS)) $(SFEC_MODEL_LIB) > $(GATE_DIR)/build.log 2>&1 || (tail -40 $(GATE_DIR)/build.log; false)
+	$(MAKE) -C $(GATE_DIR)/obj -f Vsfec_top_hier.mk hier_build -j $(GATE_JOBS) OPT_FAST=$(GATE_OPT) \
+	  OPT_SLOW=$(GATE_OPT) OPT_GLOBAL=$(GATE_OPT) >> $(GATE_DIR)/build.log 2>&1 || (tail -40 $(GATE_DIR)/build.log; false)
 
 gate-test: $(GATE_BIN)
 	@mkdir -p $(GATE_DIR)/cases

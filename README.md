@@ -314,13 +314,17 @@ by a test, a probe or by reading the design.
   and `test-pscl-reduced` leaves such codes out. It exists for layout only.
 - In `sfec_pscl` the read address still reaches all 90 path-memory tiles from one
   gate (−373 ps before electrical repair, +474 ps after it, in the unit's run).
-- `make gate-test` and `make gate-reset` have not run on an `sfec_top` netlist, and the
-  reduced `sfec_top` they need (32 lanes and the reduced list decoder) has not been
-  synthesized. The
-  reset check from X passed on the netlist of `sfec_host`. Measured there, a Verilator
-  build gives 1.2 kB of C++ per cell and Icarus needs 11 kB of memory per cell, so the
-  full top needs about 2 GB of C++ and about 19 GB for Icarus. `test-top-gate` runs
-  the same test on the RTL in CI.
+- `make gate-test` and `make gate-reset` have not run on an `sfec_top` netlist. The
+  reduced top (`Lanes` 32, `PsclLanes` 16, `PsclMaxLog2N` 8) has been synthesized
+  from the RTL of this release (`make synth SFEC_LANES=32 SFEC_PSCL_LANES=16
+  SFEC_PSCL_LOG2N=8`, 1 hour 51 minutes of Yosys at a peak of 5.4 GB) to 1,142,158
+  cells and 316 macros. Its gate test was stopped in the first verilation pass, which
+  reads the whole netlist and had passed 4.4 GB after one minute, for lack of memory
+  beside a layout and other synthesis runs. The reset check needs about 12.5 GB for Icarus
+  at the 11 kB per cell measured on `sfec_host` and was not started. The reset check
+  from X passed on the netlist of `sfec_host`. The test `gate` passes on the RTL at the
+  reduced sizes (`make gate-rtl SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8`),
+  and `test-top-gate` runs it on the shipped RTL in CI.
 - The HARQ interlock proof (`make formal-harq`) is bounded at 12 cycles from reset,
   with 2 tags, bases within 4 beats and 2 bursts per memory, and non-reset registers
   starting at zero. It reaches one batch, read-ahead while a write is open, poisoning
