@@ -1336,8 +1336,11 @@ memory per cell.
 
 The reduced top was synthesized from the RTL of this release with ``make synth
 SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8`` to 1,142,158 cells and 316
-macros, of which 14 kept modules hold 20,000 cells or more (the largest,
-``sfec_pscl_llr``, 90,561). The runs so far:
+macros, of which 14 kept modules hold 20,000 cells or more. The largest,
+``sfec_pscl_llr`` with 90,561 cells, verilated alone with these cells in 3 minutes at
+2.15 GB into 88 MB of C++. At that rate the blocks of the whole netlist take about 40
+minutes one at a time, and the netlist in one piece would need about 26 GB. The runs
+so far:
 
 .. list-table::
    :header-rows: 1
