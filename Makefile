@@ -97,28 +97,36 @@ ci:
 # and only their build folders carry it. SFEC_PSCL_LANES and SFEC_PSCL_LOG2N set the lanes
 # per path and the largest code of sfec_pscl, alone or inside sfec_top.
 # SFEC_CORES sets the flow's thread count, and fewer threads cut the memory that detailed
-# routing takes.
+# routing takes. SFEC_PARAMETERS gives other parameters of SFEC_TOP as name and value pairs
+# (for example "MaxLog2N 9 Lanes 16"), and the build folder carries them. SFEC_CUT names
+# sub-modules of SFEC_TOP that are left out, their pins becoming ports of the top, and the
+# build folder ends in _no_ and their names without the prefix, joined by dashes.
 SFEC_TOP        ?= sfec_top
 SFEC_LANES      ?= 384
 SFEC_PSCL_LANES ?= 64
 SFEC_PSCL_LOG2N ?= 10
+SFEC_PARAMETERS ?=
+SFEC_CUT        ?=
 SFEC_CORES      ?= $(shell nproc)
 LANE_UNITS       = sfec_top sfec_ldctl sfec_ldcore
+SPACE           := $(subst ,, )
 PSCL_SIZES       = $(SFEC_PSCL_LANES)_$(SFEC_PSCL_LOG2N)
 PSCL_REDUCED     = $(filter-out 64_10,$(PSCL_SIZES))
 # sfec_pscl's folder always carries its sizes, and sfec_top's only when they are reduced.
 SYN_NAME         = $(SFEC_TOP)$(if $(filter $(SFEC_TOP),$(LANE_UNITS)),_$(SFEC_LANES))$(if \
                    $(filter sfec_pscl,$(SFEC_TOP)),_$(PSCL_SIZES))$(if \
-                   $(filter sfec_top,$(SFEC_TOP)),$(if $(PSCL_REDUCED),_$(PSCL_SIZES)))
+                   $(filter sfec_top,$(SFEC_TOP)),$(if $(PSCL_REDUCED),_$(PSCL_SIZES)))$(if \
+                   $(strip $(SFEC_PARAMETERS)),_$(subst $(SPACE),_,$(strip $(SFEC_PARAMETERS))))$(if \
+                   $(strip $(SFEC_CUT)),_no_$(subst $(SPACE),-,$(strip $(patsubst sfec_%,%,$(SFEC_CUT)))))
 SYN_PARAMS       = $(if $(filter $(SFEC_TOP),$(LANE_UNITS)),Lanes $(SFEC_LANES))$(if \
                    $(filter sfec_pscl,$(SFEC_TOP)),Lanes $(SFEC_PSCL_LANES) MaxLog2N $(SFEC_PSCL_LOG2N))$(if \
                    $(filter sfec_top,$(SFEC_TOP)),$(if $(PSCL_REDUCED), PsclLanes $(SFEC_PSCL_LANES) \
-                   PsclMaxLog2N $(SFEC_PSCL_LOG2N)))
+                   PsclMaxLog2N $(SFEC_PSCL_LOG2N))) $(SFEC_PARAMETERS)
 SYN_DIR     = $(abspath $(BUILD))/synth/$(SYN_NAME)
 FLOW        = $(MAKE) -C $(SYN_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
               SFEC_ROOT=$(CURDIR) SFEC_TOP=$(SFEC_TOP) SFEC_NAME=$(SYN_NAME) \
-              SFEC_FILES=$(SYN_DIR)/files.f SFEC_PARAMS="$(SYN_PARAMS)" \
-              NUM_CORES=$(SFEC_CORES) WORK_HOME=$(SYN_DIR)
+              SFEC_FILES=$(SYN_DIR)/files.f SFEC_PARAMS="$(strip $(SYN_PARAMS))" \
+              SYNTH_BLACKBOXES="$(strip $(SFEC_CUT))" NUM_CORES=$(SFEC_CORES) WORK_HOME=$(SYN_DIR)
 
 .PHONY: synth pnr pnr-report
 $(SYN_DIR)/files.f: FORCE

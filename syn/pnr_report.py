@@ -8,7 +8,9 @@ CORNER_LINE = re.compile(r"(\w+) (setup|hold) worst_ps (-?[\d.]+) total_ps (-?[\
 UNROUTED_LINE = re.compile(r"unrouted_nets (\d+)")
 CELLS_LINE = re.compile(r"cells (\d+) macros (\d+)")
 AREA_LINE = re.compile(r"area_um2 ([\d.]+)")
-FOLDER_NAME = re.compile(r"(sfec_\w+?)(?:_(\d+))?")
+# A folder is the module name, then its sizes (a lane count, or parameter names and values),
+# then the sub-modules left out.
+FOLDER_NAME = re.compile(r"(sfec_[a-z0-9_]*?)((?:_(?:\d+|[A-Z]\w*?))*)(?:_no_([\w-]+))?")
 
 
 class ReportError(Exception):
@@ -66,8 +68,11 @@ def unit_row(folder):
     values, slacks = corners(report)
     drc = int(metric(route, "detailedroute__route__drc_errors"))
     unrouted = values["unrouted"]
-    row = [name[1], f"{name[2]} lanes" if name[2] else "whole", f"{values['cells']:,}",
-           f"{values['macros']}", f"{values['area']:,.0f}",
+    sizes = name[2].lstrip("_").replace("_", " ")
+    size = f"{sizes} lanes" if sizes.isdigit() else sizes or "whole"
+    if name[3]:
+        size += ", without " + ", ".join(f"sfec_{cut}" for cut in name[3].split("-"))
+    row = [name[1], size, f"{values['cells']:,}", f"{values['macros']}", f"{values['area']:,.0f}",
            "yes" if unrouted == 0 else f"no ({unrouted} nets)", f"{drc}"]
     for corner in ("WC", "BC"):
         for check in ("setup", "hold"):
