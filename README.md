@@ -253,18 +253,44 @@ run on RTL that this release changed only in bound checkers.
 `make pnr SFEC_TOP=<unit>` takes one unit through the stock OpenROAD flow from the
 one `syn/config.mk` and `syn/constraint.sdc`, with separate minimum and maximum delays
 on every port, and then times the routed design with extracted parasitics at the WC
-and BC corners (`syn/corners.tcl`). Units under 40,000 cells after synthesis are laid
-out whole (`sfec_host`, `sfec_tbcrc_enc`), `sfec_ldcore` and `sfec_ldctl` at a reduced
-lane count (`SFEC_LANES`), `sfec_pscl` at reduced sizes (`SFEC_PSCL_LANES`,
-`SFEC_PSCL_LOG2N`), and the others need reduced configurations. `make
-pnr-report` prints the layout table from the flow's reports and fails on a missing
-report, an unparsed line, a corner report older than the routed design or a layout
-that is not clean. The flow repairs hold with 80 ps of clock uncertainty at the
-macro clock pins and 50 ps elsewhere, and the corner check uses 50 ps everywhere,
-because detailed routing took up to 20 ps of hold from the register-file pins of
-`sfec_host` after the flow had repaired hold on global-route parasitics.
-`SFEC_CORES` sets the flow's thread count. Detailed routing of `sfec_host` peaked at
-9.6 GB with 4 threads, as with 8.
+and BC corners (`syn/corners.tcl`). `make pnr-report` prints the layout table from the
+flow's reports and fails on a missing report, an unparsed line, a corner report older
+than the routed design or a layout that is not clean. The flow repairs hold with 80 ps
+of clock uncertainty at the macro clock pins and 50 ps elsewhere, and the corner check
+uses 50 ps everywhere, because detailed routing took up to 20 ps of hold from the
+register-file pins of `sfec_host` after the flow had repaired hold on global-route
+parasitics. `SFEC_CORES` sets the flow's thread count. Detailed routing of `sfec_host`
+peaked at 9.6 GB with 4 threads, as with 8.
+
+Detailed routing needs about 10 GB at 28,000 cells and about 18 GB at 60,000, so we
+lay out nothing much over 40,000 cells after synthesis. A larger unit is laid out at
+a reduced size where it has a size parameter, and otherwise in pieces that together
+hold all of its logic. A piece is one of the unit's sub-modules synthesized alone
+(`SFEC_TOP=<module>`, with `SFEC_PARAMETERS` where the unit sets other parameters than
+the defaults), or the unit or a sub-module with some of its sub-modules left out
+(`SFEC_CUT`). `syn/roms.tcl` removes the instances of a left-out module after reading
+the design, and every pin of them becomes a port of the piece with the port budgets of
+the SDC. Paths that cross a cut are therefore timed only in the synthesis of the whole
+unit.
+
+| Unit | Laid out as | Cells after synthesis | Run |
+| --- | --- | --- | --- |
+| `sfec_host` | whole | 22,212 | `make pnr SFEC_TOP=sfec_host` |
+| `sfec_tbcrc_enc` | whole | 27,448 | `make pnr SFEC_TOP=sfec_tbcrc_enc` |
+| `sfec_dma` | `sfec_dma_read` and `sfec_dma_write` (the unit itself only maps the clients) | not measured | `make pnr SFEC_TOP=sfec_dma_read`, and likewise for the other |
+| `sfec_tbcrc` | `sfec_tbcrc_table`, and the unit without it (planner, emitter, desegmentation, combiner and write buffer) | 40,872 and 40,345 in the unit's run | `make pnr SFEC_TOP=sfec_tbcrc_table`, `make pnr SFEC_TOP=sfec_tbcrc SFEC_CUT=sfec_tbcrc_table` |
+| `sfec_ldrr` | `sfec_ldrr_transpose`, `sfec_ldrr_store`, `sfec_ldrr_accum` and `sfec_ldrr_readout`, and the unit without these four (fetch, set-up, align, walk, the queues and the half control) | not measured | `make pnr SFEC_TOP=sfec_ldrr_store`, `make pnr SFEC_TOP=sfec_ldrr SFEC_CUT="sfec_ldrr_transpose sfec_ldrr_store sfec_ldrr_accum sfec_ldrr_readout"` |
+| `sfec_harq` | its five sub-modules, `sfec_harq_front`, `sfec_harq_merge`, `sfec_harq_reader`, `sfec_harq_writer` and `sfec_harq_track` (the unit has no logic of its own) | not measured | `make pnr SFEC_TOP=sfec_harq_track`, and likewise for the others |
+| `sfec_ldctl` | 32 lanes | not measured | `make pnr SFEC_TOP=sfec_ldctl SFEC_LANES=32` |
+| `sfec_ldcore` | 32 lanes, the smallest, because lanes come in groups of 32 | 46,521 | `make pnr SFEC_TOP=sfec_ldcore SFEC_LANES=32` |
+| `sfec_ldenc` | `sfec_ldenc_code`, `sfec_ldenc_out`, `sfec_ldenc_load`, `sfec_ldenc_ser` and `sfec_ldenc_wr`, and the unit without them (the bank RAMs and their control) | not measured | `make pnr SFEC_TOP=sfec_ldenc_code`, `make pnr SFEC_TOP=sfec_ldenc SFEC_CUT="sfec_ldenc_code sfec_ldenc_out sfec_ldenc_load sfec_ldenc_ser sfec_ldenc_wr"` |
+| `sfec_pfront` | `sfec_polar_build` (its defaults are the sizes of this unit), `sfec_pfront_fetch`, `sfec_pfront_recover` and `sfec_pfront_out`, and the unit without them (job and segment queues, job control) | not measured | `make pnr SFEC_TOP=sfec_polar_build`, `make pnr SFEC_TOP=sfec_pfront SFEC_CUT="sfec_polar_build sfec_pfront_fetch sfec_pfront_recover sfec_pfront_out"` |
+| `sfec_pscl` | 16 processing elements per path, N up to 256 | 240,385, not yet a size that routes here (see Known issues) | `make pnr SFEC_TOP=sfec_pscl SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` |
+| `sfec_penc` | `sfec_polar_build` at this unit's sizes, `sfec_penc_code` without it, and the unit without `sfec_penc_code` (descriptor and job control, result writer) | 41,104, 39,261 and 4,548 in the unit's run | `make pnr SFEC_TOP=sfec_polar_build SFEC_PARAMETERS="MaxLog2N 9 Lanes 16"`, `make pnr SFEC_TOP=sfec_penc_code SFEC_CUT=sfec_polar_build`, `make pnr SFEC_TOP=sfec_penc SFEC_CUT=sfec_penc_code` |
+
+The cell counts "in the unit's run" are those of the sub-modules in the hierarchical
+report of `make synth SFEC_TOP=<unit>`. The pieces synthesized alone are listed in the
+synthesis table. None of the pieces has been laid out.
 
 | Unit | Cells after placement | Stage reached | WC setup / hold | BC setup / hold | Router DRC | Run |
 | --- | --- | --- | --- | --- | --- | --- |
