@@ -99,8 +99,9 @@ ci:
 # SFEC_CORES sets the flow's thread count, and fewer threads cut the memory that detailed
 # routing takes. SFEC_PARAMETERS gives other parameters of SFEC_TOP as name and value pairs
 # (for example "MaxLog2N 9 Lanes 16"), and the build folder carries them. SFEC_CUT names
-# sub-modules of SFEC_TOP that are left out, their pins becoming ports of the top, and the
-# build folder ends in _no_ and their names without the prefix, joined by dashes.
+# sub-modules of SFEC_TOP, by module or by instance, that are left out, their pins becoming
+# ports of the top, and the build folder ends in _no_ and their names without the prefix,
+# joined by dashes.
 SFEC_TOP        ?= sfec_top
 SFEC_LANES      ?= 384
 SFEC_PSCL_LANES ?= 64
@@ -126,7 +127,7 @@ SYN_DIR     = $(abspath $(BUILD))/synth/$(SYN_NAME)
 FLOW        = $(MAKE) -C $(SYN_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) \
               SFEC_ROOT=$(CURDIR) SFEC_TOP=$(SFEC_TOP) SFEC_NAME=$(SYN_NAME) \
               SFEC_FILES=$(SYN_DIR)/files.f SFEC_PARAMS="$(strip $(SYN_PARAMS))" \
-              SYNTH_BLACKBOXES="$(strip $(SFEC_CUT))" NUM_CORES=$(SFEC_CORES) WORK_HOME=$(SYN_DIR)
+              SFEC_CUT="$(strip $(SFEC_CUT))" NUM_CORES=$(SFEC_CORES) WORK_HOME=$(SYN_DIR)
 
 .PHONY: synth pnr pnr-report
 $(SYN_DIR)/files.f: FORCE

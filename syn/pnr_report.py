@@ -71,7 +71,8 @@ def unit_row(folder):
     sizes = name[2].lstrip("_").replace("_", " ")
     size = f"{sizes} lanes" if sizes.isdigit() else sizes or "whole"
     if name[3]:
-        size += ", without " + ", ".join(f"sfec_{cut}" for cut in name[3].split("-"))
+        cuts = name[3].split("-")
+        size += ", without " + ", ".join(cut if cut.startswith("u_") else f"sfec_{cut}" for cut in cuts)
     row = [name[1], size, f"{values['cells']:,}", f"{values['macros']}", f"{values['area']:,.0f}",
            "yes" if unrouted == 0 else f"no ({unrouted} nets)", f"{drc}"]
     for corner in ("WC", "BC"):

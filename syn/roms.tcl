@@ -4,18 +4,20 @@
 bmuxmap
 
 # CUT MODULES
-# A piece laid out without some of its sub-modules names them in SYNTH_BLACKBOXES. Their
-# instances are removed here and every pin of them becomes a port of the top, so that the
-# netlist holds no cell without a library view. The clock and reset pins are dropped
-# rather than turned into outputs, so that no clock net leaves the piece.
-if { [env_var_exists_and_non_empty SYNTH_BLACKBOXES] } {
+# A piece laid out without some of its sub-modules names them in SFEC_CUT, by module or by
+# instance in the top. Those instances are removed here and every pin of them becomes a
+# port of the top, so that the netlist holds no cell without a library view. The modules
+# are elaborated rather than black-boxed, because slang takes no black box with interface
+# ports. The clock and reset pins are dropped rather than turned into outputs, so that no
+# clock net leaves the piece.
+if { [env_var_exists_and_non_empty SFEC_CUT] } {
   set top $::env(DESIGN_NAME)
-  foreach module $::env(SYNTH_BLACKBOXES) {
+  foreach name $::env(SFEC_CUT) {
     select -none
-    select -set cut $top/t:$module
+    select -set cut $top/t:$name $top/t:$name\$* $top/c:$name
     set cells [tee -q -s result.string select -list @cut]
     if { [llength $cells] == 0 } {
-      error "no instance of $module in $top"
+      error "no instance of $name in $top"
     }
     expose -evert @cut
     foreach cell $cells {
