@@ -244,9 +244,10 @@ least +1,203 ps (+1,026 and +1,203 ps at 32 lanes). The output buffer of `sfec_l
 is built from flops (eight arrays of 96 x 22), which adds about 100,000 cells and
 11,000 um2 to the unit. The `sfec_pscl` figures are after electrical repair; before
 it, the read address that reaches all 90 path-memory tiles from one gate has
-−373 ps. The `sfec_tbcrc`, `sfec_tbcrc_enc`, `sfec_ldrr`, `sfec_harq`, `sfec_host`,
-`sfec_dma`, `sfec_ldenc`, `sfec_pfront` and `sfec_penc` figures are from an earlier
-run on RTL that this release changed only in bound checkers.
+−373 ps. The `sfec_tbcrc_enc`, `sfec_ldrr`, `sfec_harq`, `sfec_host`, `sfec_dma`,
+`sfec_ldenc` and `sfec_pfront` figures are from an earlier run on RTL that this
+release changed only in bound checkers. `sfec_tbcrc` and `sfec_penc` were synthesized
+again on this release and gave the same figures.
 
 ### Layout
 
@@ -263,34 +264,58 @@ parasitics. `SFEC_CORES` sets the flow's thread count. Detailed routing of `sfec
 peaked at 9.6 GB with 4 threads, as with 8.
 
 Detailed routing needs about 10 GB at 28,000 cells and about 18 GB at 60,000, so we
-lay out nothing much over 40,000 cells after synthesis. A larger unit is laid out at
-a reduced size where it has a size parameter, and otherwise in pieces that together
-hold all of its logic. A piece is one of the unit's sub-modules synthesized alone
-(`SFEC_TOP=<module>`, with `SFEC_PARAMETERS` where the unit sets other parameters than
-the defaults), or the unit or a sub-module with some of its sub-modules left out
-(`SFEC_CUT`). `syn/roms.tcl` removes the instances of a left-out module after reading
-the design, and every pin of them becomes a port of the piece with the port budgets of
-the SDC. Paths that cross a cut are therefore timed only in the synthesis of the whole
-unit.
+lay out pieces of about 40,000 cells after synthesis at most. A larger unit is laid
+out at a reduced size where it has a size parameter, and otherwise in pieces that
+together hold all of its logic. A piece is one of the unit's sub-modules synthesized
+alone (`SFEC_TOP=<module>`, with `SFEC_PARAMETERS` where the unit sets parameters other
+than the defaults), or the unit or a sub-module with some of its sub-modules left out
+(`SFEC_CUT`, by module or by instance). `syn/roms.tcl` removes the left-out instances
+after reading the design, and every pin of them except the clock and reset becomes a
+port of the piece with the port budgets of the SDC. Paths that cross a cut are
+therefore timed only in the synthesis of the whole unit. Where a unit has two
+instances of one sub-module with the same parameters, one layout of it covers both.
 
-| Unit | Laid out as | Cells after synthesis | Run |
+The cell counts below are those of the sub-modules in the hierarchical report of the
+32-lane top with the reduced list decoder (`make synth SFEC_LANES=32
+SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8`), where every unit is at its layout size. The
+remainder of a unit without its cut sub-modules is the unit's count less theirs.
+Every layout is started as `make pnr` with the variables given.
+
+| Unit | Pieces laid out | Cells after synthesis | Variables of `make pnr` |
 | --- | --- | --- | --- |
-| `sfec_host` | whole | 22,212 | `make pnr SFEC_TOP=sfec_host` |
-| `sfec_tbcrc_enc` | whole | 27,448 | `make pnr SFEC_TOP=sfec_tbcrc_enc` |
-| `sfec_dma` | `sfec_dma_read` and `sfec_dma_write` (the unit itself only maps the clients) | not measured | `make pnr SFEC_TOP=sfec_dma_read`, and likewise for the other |
-| `sfec_tbcrc` | `sfec_tbcrc_table`, and the unit without it (planner, emitter, desegmentation, combiner and write buffer) | 40,872 and 40,345 in the unit's run | `make pnr SFEC_TOP=sfec_tbcrc_table`, `make pnr SFEC_TOP=sfec_tbcrc SFEC_CUT=sfec_tbcrc_table` |
-| `sfec_ldrr` | `sfec_ldrr_transpose`, `sfec_ldrr_store`, `sfec_ldrr_accum` and `sfec_ldrr_readout`, and the unit without these four (fetch, set-up, align, walk, the queues and the half control) | not measured | `make pnr SFEC_TOP=sfec_ldrr_store`, `make pnr SFEC_TOP=sfec_ldrr SFEC_CUT="sfec_ldrr_transpose sfec_ldrr_store sfec_ldrr_accum sfec_ldrr_readout"` |
-| `sfec_harq` | its five sub-modules, `sfec_harq_front`, `sfec_harq_merge`, `sfec_harq_reader`, `sfec_harq_writer` and `sfec_harq_track` (the unit has no logic of its own) | not measured | `make pnr SFEC_TOP=sfec_harq_track`, and likewise for the others |
-| `sfec_ldctl` | 32 lanes | not measured | `make pnr SFEC_TOP=sfec_ldctl SFEC_LANES=32` |
-| `sfec_ldcore` | 32 lanes, the smallest, because lanes come in groups of 32 | 46,521 | `make pnr SFEC_TOP=sfec_ldcore SFEC_LANES=32` |
-| `sfec_ldenc` | `sfec_ldenc_code`, `sfec_ldenc_out`, `sfec_ldenc_load`, `sfec_ldenc_ser` and `sfec_ldenc_wr`, and the unit without them (the bank RAMs and their control) | not measured | `make pnr SFEC_TOP=sfec_ldenc_code`, `make pnr SFEC_TOP=sfec_ldenc SFEC_CUT="sfec_ldenc_code sfec_ldenc_out sfec_ldenc_load sfec_ldenc_ser sfec_ldenc_wr"` |
-| `sfec_pfront` | `sfec_polar_build` (its defaults are the sizes of this unit), `sfec_pfront_fetch`, `sfec_pfront_recover` and `sfec_pfront_out`, and the unit without them (job and segment queues, job control) | not measured | `make pnr SFEC_TOP=sfec_polar_build`, `make pnr SFEC_TOP=sfec_pfront SFEC_CUT="sfec_polar_build sfec_pfront_fetch sfec_pfront_recover sfec_pfront_out"` |
-| `sfec_pscl` | 16 processing elements per path, N up to 256 | 240,385, not yet a size that routes here (see Known issues) | `make pnr SFEC_TOP=sfec_pscl SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` |
-| `sfec_penc` | `sfec_polar_build` at this unit's sizes, `sfec_penc_code` without it, and the unit without `sfec_penc_code` (descriptor and job control, result writer) | 41,104, 39,261 and 4,548 in the unit's run | `make pnr SFEC_TOP=sfec_polar_build SFEC_PARAMETERS="MaxLog2N 9 Lanes 16"`, `make pnr SFEC_TOP=sfec_penc_code SFEC_CUT=sfec_polar_build`, `make pnr SFEC_TOP=sfec_penc SFEC_CUT=sfec_penc_code` |
+| `sfec_host` | whole | 22,212 | `SFEC_TOP=sfec_host` |
+| `sfec_tbcrc_enc` | whole | 27,448 | `SFEC_TOP=sfec_tbcrc_enc` |
+| `sfec_dma` | read engine, write engine (the unit only maps the clients) | 39,736, 17,276 | `SFEC_TOP=sfec_dma_read`, `SFEC_TOP=sfec_dma_write` |
+| `sfec_tbcrc` | TB table, and the unit without it (planner, emitter, desegmentation, combiner, write buffer) | 41,424, 40,542 | `SFEC_TOP=sfec_tbcrc_table`, `SFEC_TOP=sfec_tbcrc SFEC_CUT=sfec_tbcrc_table` |
+| `sfec_ldrr` | transpose, store, align and read-out, and the unit without these four (fetch, set-up, walk, accumulation, queues, half control) | 24,405, 19,045, 14,916, 13,714, 38,140 | `SFEC_TOP=sfec_ldrr_transpose` and likewise, `SFEC_TOP=sfec_ldrr SFEC_CUT="sfec_ldrr_transpose sfec_ldrr_store sfec_ldrr_align sfec_ldrr_readout"` |
+| `sfec_harq` | merge, track and writer, and the unit without these three (front, reader) | 33,279, 21,620, 21,285, 28,562 | `SFEC_TOP=sfec_harq_merge` and likewise, `SFEC_TOP=sfec_harq SFEC_CUT="sfec_harq_merge sfec_harq_track sfec_harq_writer"` |
+| `sfec_ldctl` | one engine controller at 32 lanes, and the unit at 32 lanes without the two (dispatch) | 32,859 and 32,968 for the two engines, 3,719 | `SFEC_TOP=sfec_ldctl_engine SFEC_PARAMETERS="Lanes 32"`, `SFEC_TOP=sfec_ldctl SFEC_LANES=32 SFEC_CUT=sfec_ldctl_engine` |
+| `sfec_ldcore` | whole at 32 lanes, the smallest, because lanes come in groups of 32 | 46,359 | `SFEC_TOP=sfec_ldcore SFEC_LANES=32` |
+| `sfec_ldenc` | `sfec_ldenc_code` without its shifter, the shifter (one bit wide), `sfec_ldenc_out`, `sfec_ldenc_load`, and the unit without the code, output and load (serializer, writer, bank RAMs and their control) | 33,276, 18,245, 20,355, 15,341, 32,441 | `SFEC_TOP=sfec_ldenc_code SFEC_CUT=sfec_ldcore_shifter`, `SFEC_TOP=sfec_ldcore_shifter SFEC_PARAMETERS="Width 1"`, `SFEC_TOP=sfec_ldenc_out` and likewise, `SFEC_TOP=sfec_ldenc SFEC_CUT="sfec_ldenc_code sfec_ldenc_out sfec_ldenc_load"` |
+| `sfec_pfront` | `sfec_polar_build` (its defaults are this unit's sizes), `sfec_pfront_recover` without its column table, the column table, and the unit without the build and the recovery (fetch, output, queues, job control) | 43,638, 42,301, 20,664, 28,554 | `SFEC_TOP=sfec_polar_build`, `SFEC_TOP=sfec_pfront_recover SFEC_CUT=u_columns`, `SFEC_TOP=sfec_ram_1r1w SFEC_PARAMETERS="Width 15 Depth 256"`, `SFEC_TOP=sfec_pfront SFEC_CUT="sfec_polar_build sfec_pfront_recover"` |
+| `sfec_pscl` | not settled (see the notes) | 238,333 at 16 processing elements per path and N up to 256 | |
+| `sfec_penc` | `sfec_polar_build` at this unit's sizes, `sfec_penc_code` without it, and the unit without `sfec_penc_code` (job control, result writer) | 40,896, 39,373, 4,430 | `SFEC_TOP=sfec_polar_build SFEC_PARAMETERS="MaxLog2N 9 Lanes 16"`, `SFEC_TOP=sfec_penc_code SFEC_CUT=sfec_polar_build`, `SFEC_TOP=sfec_penc SFEC_CUT=sfec_penc_code` |
 
-The cell counts "in the unit's run" are those of the sub-modules in the hierarchical
-report of `make synth SFEC_TOP=<unit>`. The pieces synthesized alone are listed in the
-synthesis table. None of the pieces has been laid out.
+Notes on the plan:
+
+- Four pieces are 2% to 9% over 40,000 cells: the TB table, the two sizes of
+  `sfec_polar_build` and `sfec_pfront_recover` without its table. Each is one module
+  with nothing left to cut, so a smaller piece needs a change to the RTL. By the
+  figures above their detailed routing will take about 14 GB. The rest of
+  `sfec_tbcrc` is 1% over and can give its write buffer (14,289 cells) a piece of its
+  own.
+- `sfec_ldcore` at 32 lanes is 16% over. If it does not route, it can be cut into
+  `sfec_ldcore_cnu` (15,385 cells) and the rest (30,974).
+- `sfec_ldctl` at 32 lanes has about 69,550 cells, so its two engine controllers are
+  laid out apart from the dispatch.
+- `sfec_pscl` has no cut that fits at these sizes. Its LLR memory (`sfec_pscl_llr`,
+  90,590 cells) is a single module, and the path logic (`sfec_pscl_paths`) has 48,411.
+
+Every piece with parameters or a cut has been read and cut as above (the first step
+of `make synth`, with the same variables). No piece has yet been synthesized alone,
+and none has been laid out. The sub-module figures of `sfec_tbcrc` and `sfec_penc` agree within 5%
+with those of their own runs (`make synth SFEC_TOP=sfec_tbcrc`, for example
+40,872 cells for the TB table).
 
 | Unit | Cells after placement | Stage reached | WC setup / hold | BC setup / hold | Router DRC | Run |
 | --- | --- | --- | --- | --- | --- | --- |
