@@ -13,9 +13,20 @@ use sat
 depth 2
 timeout 60
 
+# The accumulator's variable shifts ran SAT into its time-out and then took PDR over a
+# minute, while k-induction in Bitwuzla proves the partition in about half a minute.
+[strategy induction]
+use sby
+engine smtbmc bitwuzla
+depth 2
+pin sfec_ldenc_load.acc_q
+
 [strategy pdr]
 use sby
 engine abc pdr
 
+# One partition per bus rather than one per bit, which saves a solver start for each
 [collect sfec_ldenc_load]
 group column_setup_q column_numerator
+group loaded_ctx
+group reversed
