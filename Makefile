@@ -67,8 +67,11 @@ FORCE:
 # DFG optimizer is left out, because its cycle breaking takes half of the top's
 # verilation, which every copy repeats. Large functions are split, because GCC at -O2 took
 # over a minute on each sequential block of 10,000 lines or more, in the clean build and
-# again in every copy whose fault lands in one.
-CI_TOPTB_FLAGS := --output-groups 0 -fno-dfg --output-split-cfuncs 2000
+# again in every copy whose fault lands in one. Temporaries are not localized, because a
+# fault that changes the length of a split function moves its split points, and with them
+# the set of temporaries left as members of the root class. Its header then changed, and
+# every file of the top missed the cache (M42 recompiled the whole top, M41 two files).
+CI_TOPTB_FLAGS := --output-groups 0 -fno-dfg --output-split-cfuncs 2000 -fno-localize
 $(MUTANT_ALL) $(MUTANT_SHARES) mutants mutants-cache: export TOPTB_FLAGS = $(CI_TOPTB_FLAGS)
 
 # Every make run of CI and of the planted-fault copies reads the interpreter's own path from
