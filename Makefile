@@ -5,8 +5,13 @@ YOSYS     ?= yosys
 BUILD     ?= build
 TOP       := sfec_top
 
-SIM_FILES   = $(shell $(PYTHON) dv/scripts/flist.py rtl/sfec_sim.f)
-ELAB_FILES  = $(shell $(PYTHON) dv/scripts/flist.py --no-checkers rtl/sfec_sim.f)
+# The file-list script needs only the standard library, and Python started without its site
+# packages takes a third less time, which every make run pays several times over
+FLIST      = $(PYTHON) -S dv/scripts/flist.py
+
+# Each file list is read once per make run, when it is first used
+SIM_FILES   = $(eval SIM_FILES := $$(shell $$(FLIST) rtl/sfec_sim.f))$(SIM_FILES)
+ELAB_FILES  = $(eval ELAB_FILES := $$(shell $$(FLIST) --no-checkers rtl/sfec_sim.f))$(ELAB_FILES)
 
 TESTS  :=
 BUILDS :=
@@ -39,7 +44,7 @@ elab:
 
 $(BUILD)/elab/files.f: FORCE
 	mkdir -p $(BUILD)/elab
-	$(PYTHON) dv/scripts/flist.py --no-checkers rtl/sfec_sim.f > $@
+	$(FLIST) --no-checkers rtl/sfec_sim.f > $@
 
 elab: $(BUILD)/elab/files.f
 
@@ -126,7 +131,7 @@ FLOW        = $(MAKE) -C $(SYN_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abs
 .PHONY: synth pnr pnr-report
 $(SYN_DIR)/files.f: FORCE
 	mkdir -p $(SYN_DIR)
-	$(PYTHON) dv/scripts/flist.py --no-checkers rtl/sfec.f | sed 's|^|$(CURDIR)/|' > $@
+	$(FLIST) --no-checkers rtl/sfec.f | sed 's|^|$(CURDIR)/|' > $@
 
 synth: $(SYN_DIR)/files.f
 	$(FLOW) synth

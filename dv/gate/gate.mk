@@ -8,7 +8,7 @@ GATE_BIN     := $(GATE_DIR)/obj/Vsfec_top
 GATE_CASE    := dv/tests/cases/gate.case
 GATE_CELLS    = $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_,AO_RVT_TT_201020.v \
                 INVBUF_RVT_TT_201020.v OA_RVT_TT_201020.v SIMPLE_RVT_TT_201020.v SEQ_RVT_TT_220101.v)
-GATE_MACROS  := $(shell $(PYTHON) dv/scripts/flist.py rtl/common/common_sim.f)
+GATE_MACROS   = $(shell $(FLIST) rtl/common/common_sim.f)
 GATE_JOBS    ?= 2
 
 .PHONY: gate-test gate-reset

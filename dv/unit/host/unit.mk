@@ -1,7 +1,7 @@
 TESTS += test-host
 
 HOST_BUILD := $(BUILD)/host
-HOST_SOURCES := $(shell $(PYTHON) dv/scripts/flist.py dv/unit/host/host_tb.f)
+HOST_SOURCES := $(shell $(FLIST) dv/unit/host/host_tb.f)
 HOST_SEEDS := 1 2 3
 
 $(HOST_BUILD)/obj/Vsfec_host_tb: $(HOST_SOURCES) dv/unit/host/host_tb.cpp include/sfec_regs.h

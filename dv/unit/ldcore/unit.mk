@@ -2,11 +2,11 @@ LDCORE_DIR := dv/unit/ldcore
 LDCORE_BUILD := $(BUILD)/ldcore
 LDCORE_TABLES = rtl/pkg/sfec_tables_pkg.sv
 LDCORE_RTL = rtl/pkg/sfec_pkg.sv $(LDCORE_TABLES) \
-  $(shell $(PYTHON) dv/scripts/flist.py rtl/common/common.f) \
-  $(shell $(PYTHON) dv/scripts/flist.py rtl/common/common_sim.f) \
+  $(shell $(FLIST) rtl/common/common.f) \
+  $(shell $(FLIST) rtl/common/common_sim.f) \
   rtl/intf/sfec_llr_if.sv rtl/intf/sfec_hd_if.sv rtl/intf/sfec_status_if.sv \
-  $(shell $(PYTHON) dv/scripts/flist.py rtl/ldctl/ldctl.f) \
-  $(shell $(PYTHON) dv/scripts/flist.py rtl/ldcore/ldcore.f) \
+  $(shell $(FLIST) rtl/ldctl/ldctl.f) \
+  $(shell $(FLIST) rtl/ldcore/ldcore.f) \
   $(LDCORE_DIR)/sfec_ldcore_tb.sv
 LDCORE_VLT = $(LDCORE_DIR)/ldcore.vlt
 LDCORE_VFLAGS = --cc --exe --build -j 4 --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \

@@ -6,9 +6,12 @@ MODEL_BUILD := $(BUILD)/model
 MODEL_SRCS := $(wildcard $(MODEL_DIR)/*.cpp)
 MODEL_OBJS := $(patsubst $(MODEL_DIR)/%.cpp,$(MODEL_BUILD)/obj/%.o,$(MODEL_SRCS))
 
-# The shift tables are read at run time from py3gpp's own copy (SFEC_BG_DIR overrides)
-MODEL_BG_DIR := $(shell $(PYTHON) -c "import os, py3gpp.codes; print(os.path.dirname(py3gpp.codes.__file__))" 2>/dev/null)
-MODEL_CXXFLAGS := -std=c++17 -O2 -fPIC -Wall -Wextra -I$(MODEL_DIR) -DSFEC_BG_DIR='"$(MODEL_BG_DIR)"'
+# The shift tables are read at run time from py3gpp's own copy (SFEC_BG_DIR overrides). The
+# folder is looked up only when a model file compiles, because importing py3gpp took half a
+# processor-second in every make run.
+MODEL_BG_DIR = $(eval MODEL_BG_DIR := $$(shell $$(PYTHON) -c "import os, py3gpp.codes; \
+  print(os.path.dirname(py3gpp.codes.__file__))" 2>/dev/null))$(MODEL_BG_DIR)
+MODEL_CXXFLAGS = -std=c++17 -O2 -fPIC -Wall -Wextra -I$(MODEL_DIR) -DSFEC_BG_DIR='"$(MODEL_BG_DIR)"'
 
 # For other harnesses: include folder, static and shared library
 SFEC_MODEL_INC := $(abspath $(MODEL_DIR))
