@@ -93,9 +93,13 @@ CI_LONG  := elab test-ldcore test-pscl test-dma test-tbcrc test-common lint test
 CI_FIRST := $(CI_LONG) $(MUTANT_TOP)
 CI_ORDER  = $(CI_FIRST) $(filter-out $(CI_FIRST),$(MUTANT_TARGETS) $(FORMAL_TARGETS) $(TESTS))
 
+# The top is built first, so that its verilation, which runs on one core, overlaps the
+# unit builds rather than running alone at the end
+CI_BUILDS = $(TOPTB_BIN) $(filter-out $(TOPTB_BIN),$(BUILDS))
+
 .PHONY: ci
 ci:
-	$(CI_ENV) $(MAKE) --no-print-directory -j $(CI_JOBS) $(CI_MAKE) prebuild
+	$(CI_ENV) $(MAKE) --no-print-directory -j $(CI_JOBS) $(CI_MAKE) $(CI_BUILDS)
 	$(CI_ENV) $(PYTHON) dv/scripts/run_tests.py --jobs $(CI_JOBS) --timeout 2400 --logs $(BUILD)/logs \
 	  --make-args "$(CI_MAKE)" --last coverage-check $(CI_ORDER)
 
