@@ -634,9 +634,12 @@ the run. A failed assertion or the testbench's cycle watchdog is a kill.
   is one proof instead of one per net and takes a tenth of the time. That partition of
   ``sfec_ldenc_load`` (M38) was undecided after 15 minutes, so its job groups only the
   column state register with the numerator it selects, which eqy proves by induction.
-  Every other partition of the module is proved alone, and the wide column
-  accumulator, which the SAT strategy does not decide within its 60 seconds, falls
-  back to ABC's PDR. The proof takes about 2.5 processor-minutes.
+  The bits of the block context and of the reversed input word are grouped into one
+  partition per bus, and every other partition of the module is proved alone. The wide
+  column accumulator goes straight to k-induction in Bitwuzla, because the SAT strategy
+  ran into its 60-second limit on it and ABC's PDR then took another 69
+  processor-seconds, against about 30 for the induction. The proof takes about one
+  processor-minute, against about three before.
 - ``test-ldcore`` builds its 384-lane model after the 128-lane runs, so a fault that
   those runs catch costs one model build.
 
@@ -667,9 +670,9 @@ Every copy is built with ccache (``OBJCACHE=ccache``), with the tree's root as
 ccache's base folder, so each copy compiles under the same relative paths as the tree
 itself. Outside CI, the first top-level row builds the clean top once in a copy of its
 own under a lock (``make mutants-cache``, or ``--warm`` of ``run.py``). In CI the top
-of ``make prebuild`` fills the cache instead. A later copy then recompiles only the
+build that precedes the tests fills the cache instead. A later copy then recompiles only the
 generated C++ files whose text its fault changes (one of about 130 for M44).
-Verilator is run in every copy, which is not cached. Four settings keep a copy's
+Verilator is run in every copy, which is not cached. Five settings keep a copy's
 build short:
 
 - The copies are verilated with ``--output-groups 0``, because Verilator otherwise
@@ -687,6 +690,18 @@ build short:
   GCC at ``-O2`` took 75 processor-seconds on the one that M44 changes, against 4 for
   the file that M44 changes with the split. The split also halves the clean build
   (491 processor-seconds against 1,012), and the top-level tests run as fast.
+- Temporaries are not localized (``-fno-localize``). Verilator makes a temporary a
+  local variable only where one function uses it, so the temporaries that a split
+  function uses in two of its pieces stay members of the root class. A fault that
+  changes the length of a split function moves the split points after it, and with
+  them that set of members. M42 (a left shift for a right shift) did so, and its copy
+  recompiled the whole top. With the flag the header stays the same, and M42's copy
+  changes 10 of the generated files (the pieces of its function from the fault on, and
+  three construction files). ``make mutant-M42`` with CI's variables then took 94
+  processor-seconds against 507 without the flag, and ``make mutant-M41`` 56 against
+  77, all on the same loaded machine. The clean top compiled in 520 processor-seconds
+  against 479, and ``test-top-throughput`` ran in 80.0 against 79.2, each pair side by
+  side on the same cores.
 
 A copy whose fault changes the model's class header (a signal added, removed or
 widened) recompiles every file, because each one includes that header through the
