@@ -103,7 +103,8 @@ build out of `build/`.
 folder and nothing else running on the 8-core machine, took 65 minutes 39 seconds,
 with 175 targets passed and none failed. The targets took 108 processor-minutes after
 a build of every model of about 10 minutes. This is over the 60-minute limit and the
-45 minutes aimed at (see Known issues). The requirements aim at half an hour.
+45 minutes aimed at (see Known issues). The requirements aim at half an hour. The cuts
+made since that run have not been timed together under the same conditions.
 
 Other targets, run by hand:
 
@@ -345,10 +346,18 @@ by a test, a probe or by reading the design.
   build, one set of top-level flags without Verilator's DFG pass and with split
   functions, cover-point paths that let planted-fault copies hit the compiler cache,
   and a short encode test for five rows). The new tests of this release add about 5
-  processor-minutes. The largest shares were planted fault M42 (486 processor-seconds,
-  because its copy recompiled most of the top instead of a few files; the cause is
-  not found, and its neighbour M41 on the next line took 73), `make elab` (340), M38's
-  equivalence proof (200), and the throughput runs (97 to 174 each).
+  processor-minutes. The largest shares were planted fault M42 (486
+  processor-seconds), `make elab` (340), M38's equivalence proof (200), and the
+  throughput runs (97 to 174 each). A third round of cuts has not been timed as a
+  whole. M42's fault changed the length of a split function, which moved the
+  temporaries kept in the model's class header, so its copy recompiled the whole top.
+  Without localized temporaries it recompiles 10 files, and `make mutant-M42` took 94
+  processor-seconds against 507 on the same loaded machine. M38's proof takes about a
+  minute (63 processor-seconds as `mutant-M38` in CI's runner), a make run reads the
+  makefiles in 0.5 processor-seconds instead of 1.6, and the top is built first.
+  `make elab` is unchanged. It spends 223 of its 380 processor-seconds in Yosys's
+  `check` of the flattened design, and a check per unit would miss loops that cross
+  units.
 - A combining job on another region, rung before a job that sets the HARQ sticky flag
   has completed, may combine or fail with HARQ_DEP (interface specification, HARQ).
 - The ports do not say which job a HARQ read serves (one AXI ID, and the
