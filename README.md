@@ -355,9 +355,11 @@ by a test, a probe or by reading the design.
   processor-seconds against 507 on the same loaded machine. M38's proof takes about a
   minute (63 processor-seconds as `mutant-M38` in CI's runner), a make run reads the
   makefiles in 0.5 processor-seconds instead of 1.6, and the top is built first.
-  `make elab` is unchanged. It spends 223 of its 380 processor-seconds in Yosys's
-  `check` of the flattened design, and a check per unit would miss loops that cross
-  units.
+  `make elab` spends 223 of its 380 processor-seconds in Yosys's `check` of the
+  flattened design, and a check per unit would miss loops that cross units. It no
+  longer runs a second `proc` after read_slang, which lowers every process itself.
+  Checking `sfec_ldcore` alone that way took 76 processor-seconds against 84, and the
+  whole elaboration has not been run again.
 - A combining job on another region, rung before a job that sets the HARQ sticky flag
   has completed, may combine or fail with HARQ_DEP (interface specification, HARQ).
 - The ports do not say which job a HARQ read serves (one AXI ID, and the
