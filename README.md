@@ -357,9 +357,10 @@ by a test, a probe or by reading the design.
   makefiles in 0.5 processor-seconds instead of 1.6, and the top is built first.
   `make elab` spends 223 of its 380 processor-seconds in Yosys's `check` of the
   flattened design, and a check per unit would miss loops that cross units. It no
-  longer runs a second `proc` after read_slang, which lowers every process itself.
-  Checking `sfec_ldcore` alone that way took 76 processor-seconds against 84, and the
-  whole elaboration has not been run again.
+  longer runs a second `proc` after read_slang, which lowers every process itself, and
+  keeps only that pass's constant folding, so `check` sees the same netlist. Checking
+  `sfec_ldcore` alone that way took 80 processor-seconds against 84, and the whole
+  elaboration has not been run again.
 - A combining job on another region, rung before a job that sets the HARQ sticky flag
   has completed, may combine or fail with HARQ_DEP (interface specification, HARQ).
 - The ports do not say which job a HARQ read serves (one AXI ID, and the
