@@ -5,8 +5,13 @@ YOSYS     ?= yosys
 BUILD     ?= build
 TOP       := sfec_top
 
-SIM_FILES   = $(shell $(PYTHON) dv/scripts/flist.py rtl/sfec_sim.f)
-ELAB_FILES  = $(shell $(PYTHON) dv/scripts/flist.py --no-checkers rtl/sfec_sim.f)
+# The file-list script needs only the standard library, and Python started without its site
+# packages takes a third less time, which every make run pays several times over
+FLIST      = $(PYTHON) -S dv/scripts/flist.py
+
+# Each file list is read once per make run, when it is first used
+SIM_FILES   = $(eval SIM_FILES := $$(shell $$(FLIST) rtl/sfec_sim.f))$(SIM_FILES)
+ELAB_FILES  = $(eval ELAB_FILES := $$(shell $$(FLIST) --no-checkers rtl/sfec_sim.f))$(ELAB_FILES)
 
 TESTS  :=
 BUILDS :=
@@ -39,7 +44,7 @@ elab:
 
 $(BUILD)/elab/files.f: FORCE
 	mkdir -p $(BUILD)/elab
-	$(PYTHON) dv/scripts/flist.py --no-checkers rtl/sfec_sim.f > $@
+	$(FLIST) --no-checkers rtl/sfec_sim.f > $@
 
 elab: $(BUILD)/elab/files.f
 
@@ -67,8 +72,11 @@ FORCE:
 # DFG optimizer is left out, because its cycle breaking takes half of the top's
 # verilation, which every copy repeats. Large functions are split, because GCC at -O2 took
 # over a minute on each sequential block of 10,000 lines or more, in the clean build and
-# again in every copy whose fault lands in one.
-CI_TOPTB_FLAGS := --output-groups 0 -fno-dfg --output-split-cfuncs 2000
+# again in every copy whose fault lands in one. Temporaries are not localized, because a
+# fault that changes the length of a split function moves its split points, and with them
+# the set of temporaries left as members of the root class. Its header then changed, and
+# every file of the top missed the cache (M42 recompiled the whole top, M41 two files).
+CI_TOPTB_FLAGS := --output-groups 0 -fno-dfg --output-split-cfuncs 2000 -fno-localize
 $(MUTANT_ALL) $(MUTANT_SHARES) mutants mutants-cache: export TOPTB_FLAGS = $(CI_TOPTB_FLAGS)
 
 # Every make run of CI and of the planted-fault copies reads the interpreter's own path from
@@ -85,9 +93,13 @@ CI_LONG  := elab test-ldcore test-pscl test-dma test-tbcrc test-common lint test
 CI_FIRST := $(CI_LONG) $(MUTANT_TOP)
 CI_ORDER  = $(CI_FIRST) $(filter-out $(CI_FIRST),$(MUTANT_TARGETS) $(FORMAL_TARGETS) $(TESTS))
 
+# The top is built first, so that its verilation, which runs on one core, overlaps the
+# unit builds rather than running alone at the end
+CI_BUILDS = $(TOPTB_BIN) $(filter-out $(TOPTB_BIN),$(BUILDS))
+
 .PHONY: ci
 ci:
-	$(CI_ENV) $(MAKE) --no-print-directory -j $(CI_JOBS) $(CI_MAKE) prebuild
+	$(CI_ENV) $(MAKE) --no-print-directory -j $(CI_JOBS) $(CI_MAKE) $(CI_BUILDS)
 	$(CI_ENV) $(PYTHON) dv/scripts/run_tests.py --jobs $(CI_JOBS) --timeout 2400 --logs $(BUILD)/logs \
 	  --make-args "$(CI_MAKE)" --last coverage-check $(CI_ORDER)
 
@@ -132,7 +144,7 @@ FLOW        = $(MAKE) -C $(SYN_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abs
 .PHONY: synth pnr pnr-report
 $(SYN_DIR)/files.f: FORCE
 	mkdir -p $(SYN_DIR)
-	$(PYTHON) dv/scripts/flist.py --no-checkers rtl/sfec.f | sed 's|^|$(CURDIR)/|' > $@
+	$(FLIST) --no-checkers rtl/sfec.f | sed 's|^|$(CURDIR)/|' > $@
 
 synth: $(SYN_DIR)/files.f
 	$(FLOW) synth
