@@ -6,47 +6,53 @@ module sfec_pscl_chk
     parameter  int unsigned Lanes           = DefaultLanes,
     parameter  int unsigned MaxLog2N        = DefaultMaxLog2N,
     localparam int unsigned LlrRamAddrWidth = MaxLog2N - unsigned'($clog2(Lanes)),
+    localparam int unsigned ReadWordWidth   = LlrRamAddrWidth - 1,
+    localparam int unsigned Groups          = path_memory_groups(Lanes),
     localparam int unsigned TreeStages      = MaxLog2N,
     localparam int unsigned LeftStages      = MaxLog2N - 1,
     localparam int unsigned StreamWords     = 1 << (MaxLog2N - ResultIndexWidth)
 ) (
-    input logic                                                 clk,
-    input logic                                                 rst_n,
-    input logic                                                 in_valid,
-    input logic                                                 in_ready,
-    input polar_cw_t                                            in_cw,
-    input logic         [PolarBeatPositions-1:0][ LlrWidth-1:0] in_llr,
-    input polar_kind_e  [PolarBeatPositions-1:0]                in_kind,
-    input logic                                                 in_last,
-    input logic                                                 out_valid,
-    input logic                                                 out_ready,
-    input logic         [   PolarResultBits-1:0]                out_bits,
-    input logic                                                 out_last,
-    input logic                                                 out_crc_ok,
-    input metric_t                                              out_metric,
-    input logic         [                   3:0]                out_crc_paths,
-    input logic         [     PolarPosWidth-1:0]                decode_info_bits,
-    input logic         [    PathCountWidth-1:0]                path_count,
-    input metric_t                                              path_metric      [Paths],
-    input logic         [        TreeStages-1:0][PathWidth-1:0] llr_pointer      [Paths],
-    input logic         [        LeftStages-1:0][PathWidth-1:0] left_pointer     [Paths],
-    input logic         [       StreamWords-1:0][PathWidth-1:0] stream_pointer   [Paths],
-    input logic                                                 update,
-    input update_kind_e                                         update_kind,
-    input logic         [         StepWidth-1:0]                update_step,
-    input logic                                                 update_busy,
-    input logic                                                 update_commit,
-    input logic                                                 commit_fork,
-    input logic         [             Paths-1:0]                survivor_valid,
-    input logic         [    CandidateWidth-1:0]                survivor_source  [Paths],
-    input logic         [           StepWidth:0]                order_count,
-    input logic                                                 flop_op,
-    input logic                                                 data_compute,
-    input logic                                                 ram_read,
-    input logic                                                 ram_read_early,
-    input logic         [   LlrRamAddrWidth-1:0]                ram_read_address,
-    input logic                                                 ram_write,
-    input logic         [   LlrRamAddrWidth-1:0]                ram_write_address
+    input logic                                                       clk,
+    input logic                                                       rst_n,
+    input logic                                                       in_valid,
+    input logic                                                       in_ready,
+    input polar_cw_t                                                  in_cw,
+    input logic         [PolarBeatPositions-1:0][       LlrWidth-1:0] in_llr,
+    input polar_kind_e  [PolarBeatPositions-1:0]                      in_kind,
+    input logic                                                       in_last,
+    input logic                                                       out_valid,
+    input logic                                                       out_ready,
+    input logic         [   PolarResultBits-1:0]                      out_bits,
+    input logic                                                       out_last,
+    input logic                                                       out_crc_ok,
+    input metric_t                                                    out_metric,
+    input logic         [                   3:0]                      out_crc_paths,
+    input logic         [     PolarPosWidth-1:0]                      decode_info_bits,
+    input logic         [    PathCountWidth-1:0]                      path_count,
+    input metric_t                                                    path_metric      [Paths],
+    input logic         [        TreeStages-1:0][      PathWidth-1:0] llr_pointer      [Paths],
+    input logic         [        LeftStages-1:0][      PathWidth-1:0] left_pointer     [Paths],
+    input logic         [       StreamWords-1:0][      PathWidth-1:0] stream_pointer   [Paths],
+    input logic                                                       update,
+    input update_kind_e                                               update_kind,
+    input logic         [         StepWidth-1:0]                      update_step,
+    input logic                                                       update_busy,
+    input logic                                                       update_commit,
+    input logic                                                       commit_fork,
+    input logic         [             Paths-1:0]                      survivor_valid,
+    input logic         [    CandidateWidth-1:0]                      survivor_source  [Paths],
+    input logic         [           StepWidth:0]                      order_count,
+    input logic                                                       flop_op,
+    input logic                                                       data_compute,
+    input logic                                                       ram_read,
+    input logic                                                       ram_read_early,
+    input logic         [        StageWidth-1:0]                      read_stage,
+    input logic         [     ReadWordWidth-1:0]                      read_word,
+    input logic                                                       read_second,
+    input logic         [   LlrRamAddrWidth-1:0]                      read_half,
+    input logic         [            Groups-1:0][LlrRamAddrWidth-1:0] ram_read_address,
+    input logic                                                       ram_write,
+    input logic         [   LlrRamAddrWidth-1:0]                      ram_write_address
 );
 
   // HANDSHAKES
@@ -202,9 +208,30 @@ module sfec_pscl_chk
   assert property (@(posedge clk) disable iff (!rst_n) ram_read_early == ram_read)
   else $error("path-memory read enable register differs from the walk's read");
 
+  // Every group's address register must hold the word that the walk reads in this cycle,
+  // worked out here from the walk's operation registers.
+  localparam int unsigned FlopStages = $clog2(Lanes);
+  localparam int unsigned LlrRamDepth = 1 << LlrRamAddrWidth;
+
+  logic [LlrRamAddrWidth-1:0] walk_read_address;
+  logic                       copies_agree;
+
+  always_comb begin
+    walk_read_address = LlrRamAddrWidth'(llr_ram_base(read_stage + 1'b1, FlopStages, LlrRamDepth)) +
+        LlrRamAddrWidth'(read_word) + (read_second ? read_half : '0);
+    copies_agree = 1'b1;
+    for (int unsigned group = 0; group < Groups; group++) begin
+      copies_agree &= ram_read_address[group] == walk_read_address;
+    end
+  end
+
+  a_read_address_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_read |-> copies_agree)
+  else $error("path-memory read address register differs from the walk's address");
+
   a_read_after_write :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ram_read && ram_write |-> ram_read_address != ram_write_address)
+      ram_read && ram_write |-> ram_read_address[0] != ram_write_address)
   else $error("path memory read of a word written in the same cycle");
 
   a_controls_known :
@@ -253,7 +280,11 @@ bind sfec_pscl sfec_pscl_chk #(
     .data_compute     (u_llr.data_valid && !u_llr.data_hold),
     .ram_read         (read_valid && !read_channel),
     .ram_read_early   (u_llr.g_group[0].group_read),
-    .ram_read_address (read_address),
+    .read_stage       (op_stage),
+    .read_word        (read_word),
+    .read_second      (u_walk.op_second),
+    .read_half        (u_walk.op_half),
+    .ram_read_address (u_llr.group_read_address),
     .ram_write        (u_llr.g_group[0].group_write),
     .ram_write_address(u_llr.g_group[0].group_write_address)
 );

@@ -16,17 +16,17 @@ module sfec_pscl_llr
     input  logic                                           read_valid,
     input  logic                                           read_channel,
     input  logic                                           read_hold,
-    input  logic      [LlrRamAddrWidth-1:0]                read_address,
+    input  logic      [LlrRamAddrWidth-1:0]                read_address_next,
     input  logic                                           memory_read_next,
     input  logic      [  ReadWordWidth-1:0]                read_word,
     input  logic      [     StageWidth-1:0]                op_stage,
     input  pe_mode_e                                       op_mode,
-    input  logic      [     TreeStages-1:0][PathWidth-1:0] llr_pointer     [Paths],
-    input  logic      [       BetaBits-1:0]                beta            [Paths],
+    input  logic      [     TreeStages-1:0][PathWidth-1:0] llr_pointer      [Paths],
+    input  logic      [       BetaBits-1:0]                beta             [Paths],
     input  logic      [          Lanes-1:0][ LlrWidth-1:0] channel_data,
     input  logic                                           cost_clear,
-    output tree_llr_t [          Lanes-1:0]                node_llr        [Paths],
-    output cost_t                                          node_cost       [Paths]
+    output tree_llr_t [          Lanes-1:0]                node_llr         [Paths],
+    output cost_t                                          node_cost        [Paths]
 );
 
   localparam int unsigned WordWidth = $clog2(Lanes);
@@ -67,18 +67,18 @@ module sfec_pscl_llr
   // wide memory, nodes of Lanes LLRs and more. The memory is split into groups of tiles, and
   // each group has its own copies of the enable and address registers. The copies are
   // kept, because synthesis would merge them into one register driving every tile. The
-  // read enable copies take the walk's value for the next cycle, so reads keep their cycle.
+  // read enable and read address copies take the walk's values for the next cycle, so
+  // reads keep their cycle.
   localparam int unsigned MemoryBits = Paths * Lanes * PolarTreeLlrWidth;
-  localparam int unsigned TileBits = 46;  // register-file tile the wrapper picks for this shape
-  localparam int unsigned GroupLimit = 10;  // tiles per group
-  localparam int unsigned Tiles = (MemoryBits + TileBits - 1) / TileBits;
-  localparam int unsigned Groups = (Tiles + GroupLimit - 1) / GroupLimit;
-  localparam int unsigned GroupBits = TileBits * ((Tiles + Groups - 1) / Groups);
+  localparam int unsigned Tiles = path_memory_tiles(Lanes);
+  localparam int unsigned Groups = path_memory_groups(Lanes);
+  localparam int unsigned GroupBits = PathTileBits * ((Tiles + Groups - 1) / Groups);
 
-  llr_word_t                  write_data    [Paths];
-  llr_word_t                  ram_data      [Paths];
-  logic      [MemoryBits-1:0] ram_write_bus;
-  logic      [MemoryBits-1:0] ram_read_bus;
+  llr_word_t                                       write_data         [Paths];
+  llr_word_t                                       ram_data           [Paths];
+  logic      [MemoryBits-1:0]                      ram_write_bus;
+  logic      [MemoryBits-1:0]                      ram_read_bus;
+  logic      [    Groups-1:0][LlrRamAddrWidth-1:0] group_read_address;
 
   always_comb begin
     for (int unsigned slot = 0; slot < Paths; slot++) begin
@@ -231,6 +231,11 @@ module sfec_pscl_llr
       end
     end
 
+    (* keep *)
+    always_ff @(posedge clk) begin
+      group_read_address[group] <= read_address_next;
+    end
+
     sfec_ram_1r1w #(
         .Width(Bits),
         .Depth(LlrRamDepth)
@@ -240,7 +245,7 @@ module sfec_pscl_llr
         .waddr(group_write_address),
         .wdata(ram_write_bus[First+:Bits]),
         .re   (group_read),
-        .raddr(read_address),
+        .raddr(group_read_address[group]),
         .rdata(ram_read_bus[First+:Bits])
     );
   end

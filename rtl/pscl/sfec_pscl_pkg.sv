@@ -5,7 +5,7 @@ package sfec_pscl_pkg;
   // SIZES
   // The shipped build has 64 lanes per path and mother codes up to 1,024. Sizes that follow
   // from the lane count or the largest code are worked out in each module from its
-  // parameters.
+  // parameters, except the path-memory tiling below, which the bound checker shares.
   localparam int unsigned DefaultLanes = 64;
   localparam int unsigned DefaultMaxLog2N = PolarMaxLog2N;
   localparam int unsigned Paths = PolarListSize;
@@ -87,6 +87,18 @@ package sfec_pscl_pkg;
       end
     end
     return value;
+  endfunction
+
+  // PATH MEMORY TILING
+  localparam int unsigned PathTileBits = 46;  // register-file tile the wrapper picks
+  localparam int unsigned PathGroupTiles = 10;  // tiles per group of address copies
+
+  function automatic int unsigned path_memory_tiles(int unsigned lanes);
+    return (Paths * lanes * PolarTreeLlrWidth + PathTileBits - 1) / PathTileBits;
+  endfunction
+
+  function automatic int unsigned path_memory_groups(int unsigned lanes);
+    return (path_memory_tiles(lanes) + PathGroupTiles - 1) / PathGroupTiles;
   endfunction
 
   // First path-memory word of a stage held in memory. The largest stage starts at word 0

@@ -25,7 +25,7 @@ module sfec_pscl_walk
     output logic                                read_valid,
     output logic                                read_channel,
     output logic                                read_hold,
-    output logic         [ LlrRamAddrWidth-1:0] read_address,
+    output logic         [ LlrRamAddrWidth-1:0] read_address_next,
     output logic                                memory_read_next,
     output logic         [ChannelWordWidth-1:0] channel_word,
     output logic         [   ReadWordWidth-1:0] read_word,
@@ -121,9 +121,7 @@ module sfec_pscl_walk
   logic                            append_pending;
 
   always_comb begin
-    logic [StageWidth-1:0] parent;
-    logic                  last_read;
-    parent = op_stage + 1'b1;
+    logic last_read;
     last_read = (op_source == SOURCE_FLOP) ||
         (({1'b0, op_index} == op_words - 1'b1) && (!op_pair || op_second));
     flop_op = (state == WALK_ISSUE) && (op_source == SOURCE_FLOP);
@@ -131,12 +129,7 @@ module sfec_pscl_walk
     read_channel = op_source == SOURCE_CHANNEL;
     read_hold = op_pair && !op_second;
     read_word = op_index[ReadWordWidth-1:0];
-    read_address = LlrRamAddrWidth'(llr_ram_base(parent, FlopStages, LlrRamDepth)) +
-        LlrRamAddrWidth'(read_word) + (op_second ? op_half : '0);
     channel_word = op_index + (op_second ? op_half : '0);
-    if (op_mode == PE_PASS) begin
-      read_address = '0;
-    end
     op_delay = (op_source == SOURCE_FLOP) ? 3'd1 : (op_stage >= StageWidth'(FlopStages)) ? 3'd3 :
         3'd2;
     if (node_frozen) begin
@@ -289,14 +282,34 @@ module sfec_pscl_walk
     endcase
   end
 
-  // Every set-up moves to WALK_ISSUE, and only WALK_ISSUE stays there, so the memory read of
-  // the next cycle is known a cycle early for the registers beside the memory.
+  // NEXT MEMORY READ
+  // Every set-up moves to WALK_ISSUE with the first word of its first half, and only
+  // WALK_ISSUE stays there, so the memory read of the next cycle and its address are known a
+  // cycle early for the registers beside the memory.
   always_comb begin
     if (setup) begin
       memory_read_next = setup_source == SOURCE_RAM;
     end else begin
       memory_read_next = (state == WALK_ISSUE) && (op_delay == '0) && (op_source == SOURCE_RAM);
     end
+  end
+
+  always_comb begin
+    logic [StageWidth-1:0] next_parent;
+    logic [ReadWordWidth-1:0] next_word;
+    logic next_second;
+    next_parent = op_stage + 1'b1;
+    next_word   = read_word + 1'b1;
+    next_second = 1'b0;
+    if (setup) begin
+      next_parent = setup_stage + 1'b1;
+      next_word   = '0;
+    end else if (op_pair && !op_second) begin
+      next_word   = read_word;
+      next_second = 1'b1;
+    end
+    read_address_next = LlrRamAddrWidth'(llr_ram_base(next_parent, FlopStages, LlrRamDepth)) +
+        LlrRamAddrWidth'(next_word) + (next_second ? op_half : '0);
   end
 
   always_ff @(posedge clk) begin
