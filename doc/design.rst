@@ -829,10 +829,13 @@ An operation computes one stage for all paths in lockstep, 64 lanes per path a c
   A path always writes its own slot, and a new path copies its parent's pointers, so
   a path copy never moves LLRs.
 - The path memory is built from nine ``sfec_ram_1r1w`` side by side, ten tiles each.
-  Every group has its own read-enable, write-enable and write-address registers, kept
-  apart in synthesis, so no gate drives the pins of all 90 tiles. The read-enable
-  registers take the walk's read of the next cycle, which the walk knows because every
-  set-up moves to the issue state, so the read keeps its cycle.
+  Every group has its own read-enable, read-address, write-enable and write-address
+  registers, kept apart in synthesis, so every tile pin is driven by a flop of its own
+  group and no gate drives the pins of all 90 tiles.
+- The read registers take the walk's read of the next cycle and its address, so the
+  read keeps its cycle. The walk knows both a cycle early, because every set-up moves
+  to the issue state at the first word of the first half, and only the issue state
+  stays there, stepping to the second half or the next word.
 - The lanes write a result register that also holds the LLRs of the node just
   computed. Rate-0 costs are summed from it in an adder tree with one register stage
   and accumulated per operation.

@@ -599,6 +599,14 @@ from ``sfec_chk_ring_order``.
      - no read of a column until five cycles after its write command or while its write
        is pending, every write preceded by a read of its column, no load into the bank
        being decoded, engine controls known
+   * - ``sfec_pscl_chk``
+     - stream handshakes, ``in_last`` and ``out_last`` on the last beat, one header per
+       codeword, sizes in range, a path count of 1, 2, 4 or 8, live paths pointing only
+       at live slots, a path of metric 0 after every update, distinct survivors and the
+       right number of them after a fork, one update in flight, rate-1 steps only on
+       ordered positions, one lane operation a cycle, path-memory read enable and every
+       group's read address equal to the walk's read of that cycle, no read of a word
+       written in the same cycle, controls known
    * - ``sfec_top_chk``
      - HARQ reads on the memory port never overlapping an unacknowledged HARQ write,
        B responses matching writes, ``RREADY`` and ``BREADY`` high
