@@ -926,10 +926,11 @@ E = 1,000) takes 2,387 cycles from its first input beat to its last output beat
 (``make test-pscl``), against the requirement of 4,096. The walk does not depend on
 the LLR values, so every codeword with the same kind map takes the same time.
 
-The default build synthesizes to 643,908 cells (``make synth SFEC_TOP=sfec_pscl``). On
-the mapped netlist the worst path is now the path-memory read address, which one gate
-drives to all 90 tiles, at −373.0 ps. After electrical repair the worst slack is
-+473.8 ps.
+Before the groups had their own read-address registers, the default build synthesized
+to 643,908 cells (``make synth SFEC_TOP=sfec_pscl``). On the mapped netlist its worst
+path was the path-memory read address, which one gate drove to all 90 tiles, at
+−373.0 ps, and after electrical repair the worst slack was +473.8 ps. The default
+build with the registers has not been synthesized yet.
 
 Reduced sizes
 ~~~~~~~~~~~~~
@@ -938,8 +939,10 @@ For layout the unit can be built with 16 lanes per path and codes up to N = 256
 (``make synth SFEC_TOP=sfec_pscl SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8``). Nodes of 16
 to 128 LLRs then sit in the path memory, which keeps the 15 words of the default build
 at 1,024 bits a word, in three groups. The channel memory is read a quarter row at a
-time, and at 3,072 bits it is built from flops. This build synthesizes to 240,385 cells
-with 23 register-file tiles and a worst slack of +709.1 ps on the mapped netlist.
+time, and at 3,072 bits it is built from flops. This build synthesizes to 240,088 cells
+with 23 register-file tiles. Its worst slack is +709.1 ps on the mapped netlist and
+after electrical repair, at an output port, and its worst path between registers has
++905.6 ps.
 
 A reduced build takes rate-1 nodes only up to one word, 16 positions, and splits a
 larger all-information node. The specification's decoder takes them up to 64

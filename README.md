@@ -228,8 +228,8 @@ synthesized alone with its interface ports at the top.
 | `sfec_pfront` | 133,247 | 28,122 | +1,297 ps | `make synth SFEC_TOP=sfec_pfront` |
 | `sfec_penc` | 84,913 | 9,922 | +760 ps | `make synth SFEC_TOP=sfec_penc` |
 | `sfec_ldcore`, 32 lanes | 46,521 | 13,807 | +217.5 ps | `make synth SFEC_TOP=sfec_ldcore SFEC_LANES=32` |
-| `sfec_pscl` | 643,908 | 85,243 | +474 ps | `make synth SFEC_TOP=sfec_pscl` |
-| `sfec_pscl`, 16 processing elements per path, N up to 256 | 240,385 | 30,899 | +709 ps | `make synth SFEC_TOP=sfec_pscl SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` |
+| `sfec_pscl`, before the read-address registers (see Known issues) | 643,908 | 85,243 | +474 ps | `make synth SFEC_TOP=sfec_pscl` |
+| `sfec_pscl`, 16 processing elements per path, N up to 256 | 240,088 | 30,846 | +709 ps | `make synth SFEC_TOP=sfec_pscl SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` |
 | `sfec_top`, 384 lanes, an earlier tree (see Known issues) | 2,737,853 | 597,093 | +108.3 ps | `make synth` |
 
 The engine's run took 43 minutes and 3.1 GB. The worst slack is taken after the
@@ -242,11 +242,15 @@ register of `sfec_ldctl`. Paths from registers into the falling-edge registers o
 banks, the store and the Q buffer have at least +965 ps, and the paths out of them at
 least +1,203 ps (+1,026 and +1,203 ps at 32 lanes). The output buffer of `sfec_ldctl`
 is built from flops (eight arrays of 96 x 22), which adds about 100,000 cells and
-11,000 um2 to the unit. The `sfec_pscl` figures are after electrical repair; before
-it, the read address that reaches all 90 path-memory tiles from one gate has
-−373 ps. The `sfec_tbcrc`, `sfec_tbcrc_enc`, `sfec_ldrr`, `sfec_harq`, `sfec_host`,
-`sfec_dma`, `sfec_ldenc`, `sfec_pfront` and `sfec_penc` figures are from an earlier
-run on RTL that this release changed only in bound checkers.
+11,000 um2 to the unit. The full-size `sfec_pscl` figures are from the RTL before every
+path-memory group got its own read-address register. Before electrical repair that
+run had −373 ps at the read address, which one gate drove to all 90 tiles. The
+reduced `sfec_pscl` build has the registers and gives +709 ps both before and after
+the repair, on an output port, and its worst path between registers has +906 ps.
+That run took 1 hour 35 minutes on two shared cores with a peak of 1.3 GB. The
+`sfec_tbcrc`, `sfec_tbcrc_enc`, `sfec_ldrr`, `sfec_harq`, `sfec_host`, `sfec_dma`,
+`sfec_ldenc`, `sfec_pfront` and `sfec_penc` figures are from an earlier run on RTL
+that this release changed only in bound checkers.
 
 ### Layout
 
@@ -311,8 +315,11 @@ by a test, a probe or by reading the design.
   synthesized. The reduced build decodes rate-1 nodes of one word only, so it is not
   bit-exact with the reference model on codes with a larger all-information node,
   and `test-pscl-reduced` leaves such codes out. It exists for layout only.
-- In `sfec_pscl` the read address still reaches all 90 path-memory tiles from one
-  gate (−373 ps before electrical repair, +474 ps after it, in the unit's run).
+- Every path-memory group of `sfec_pscl` now takes its read address from its own
+  register, but the full-size unit has not been synthesized since. A run of `make
+  synth SFEC_TOP=sfec_pscl` had not finished technology mapping after 90 minutes on
+  two shared cores, so the −373 ps at the tile address pins of the earlier run is not
+  yet shown to be gone at full size.
 - `make gate-test` and `make gate-reset` have not run on an `sfec_top` netlist, and the
   reduced `sfec_top` they need (32 lanes and the reduced list decoder) has not been
   synthesized. The
