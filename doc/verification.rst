@@ -1357,9 +1357,10 @@ after it. ``GATE_JOBS`` sets the compile jobs and ``GATE_OPT`` (``-O0``) the C++
 optimization, because the test runs about 2,000 cycles. Icarus needs about 11 kB of
 memory per cell.
 
-The reduced top was synthesized from the RTL of this release with ``make synth
-SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8`` to 1,142,158 cells and 316
-macros, of which 14 kept modules hold 20,000 cells or more. The largest,
+The reduced top was synthesized with ``make synth SFEC_LANES=32 SFEC_PSCL_LANES=16
+SFEC_PSCL_LOG2N=8`` to 1,142,158 cells and 316 macros, of which 14 kept modules hold
+20,000 cells or more. Its tree is this release's RTL before the path memory of
+``sfec_pscl`` got a read-address register per group. The largest block,
 ``sfec_pscl_llr`` with 90,561 cells, verilated alone with these cells in 3 minutes at
 2.15 GB into 88 MB of C++. At that rate the blocks of the whole netlist take about 40
 minutes one at a time, and the netlist in one piece would need about 26 GB. The runs
@@ -1375,11 +1376,13 @@ so far:
        with two jobs at a peak of 0.4 GB
    * - ``make test-top-gate`` (384 lanes, N up to 1,024)
      - passes, 1,666 cycles
-   * - ``make gate-test`` on the reduced netlist
-     - stopped in the first verilation pass, which had passed 4.4 GB after one
-       minute, for lack of memory beside a layout
    * - ``make gate-reset`` on the reduced netlist
-     - not started, because Icarus needs about 12.5 GB at 11 kB per cell
+     - passes, every control output known in the 16 reset cycles and after them,
+       the ID register read back after 86 cycles, 7 minutes 43 seconds at a peak of
+       11.8 GB
+   * - ``make gate-test`` on the reduced netlist
+     - not run to the end. Its first verilation pass was killed by the kernel for
+       memory at 10.1 GB, beside a layout that held about 10 GB
 
 What is not verified
 --------------------

@@ -99,12 +99,13 @@ Tests and planted faults that fail today are listed with their reasons in
 `make test-top-dec-multi`; `make test` runs them all. `BUILD=<folder>` moves every
 build out of `build/`.
 
-`.ci/run` on a clean clone of this tree, under `taskset -c 0,1` with an empty home
-folder and nothing else running on the 8-core machine, took 65 minutes 39 seconds,
-with 175 targets passed and none failed. The targets took 108 processor-minutes after
-a build of every model of about 10 minutes. This is over the 60-minute limit and the
-45 minutes aimed at (see Known issues). The requirements aim at half an hour. The cuts
-made since that run have not been timed together under the same conditions.
+`.ci/run` on a clean clone of this tree, under `taskset -c 2,3` with an empty home
+folder, took 61 minutes 32 seconds, with 175 targets passed and none failed. The
+targets took 102.8 processor-minutes after a build of every model of about 10
+minutes. A layout ran on four other cores of the 8-core machine for the first 45
+minutes, and a gate-level run on the remaining two for 8 minutes. This is over the
+60-minute limit and the 45 minutes aimed at (see Known issues). The requirements aim
+at half an hour.
 
 Other targets, run by hand:
 
@@ -154,7 +155,7 @@ buffer (interface specification, Global registers).
 | LDPC encode, BG1 Z = 384, rate near 1/3, doorbell to completion | | 1,222 cycles for one block, 627 per block in a four-block TB | `make test-top-enc-cycles` |
 | The same at rate near 0.9 | | 618 cycles for one block, 292 per block in a four-block TB | `make test-top-enc-cycles` |
 | Polar encode, DCI AL 1 and AL 16, doorbell to completion | | 93 and 96 cycles for one job, 72 and 73 per job back to back | `make test-top-enc-cycles` |
-| Line coverage of the design over every unit and top-level test | 90% | 95.4% (2,947 of 3,089 points), lowest unit common 83.1% | `make coverage-check` in `make ci` |
+| Line coverage of the design over every unit and top-level test | 90% | 95.4% (2,958 of 3,100 points), lowest unit common 83.1% | `make coverage-check` in `make ci` |
 | Branch coverage of the design over the same tests | 90% | 98.5% (2,102 of 2,134), lowest unit common 95.4% | `make coverage-check` in `make ci` |
 | Cover points of the test plan reached | all | 33 of 33 | `make coverage-check` in `make ci` |
 | Formal, host completion writes in ring order, once each, after OKAY, halt on a failed write, written within two ready cycles | proof | proved for traces of any length (k-induction) | `make formal-host_cpl` |
@@ -233,6 +234,7 @@ synthesized alone with its interface ports at the top.
 | `sfec_pscl`, before the read-address registers (see Known issues) | 643,908 | 85,243 | +474 ps | `make synth SFEC_TOP=sfec_pscl` |
 | `sfec_pscl`, 16 processing elements per path, N up to 256 | 240,088 | 30,846 | +709 ps | `make synth SFEC_TOP=sfec_pscl SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` |
 | `sfec_top`, 384 lanes, an earlier tree (see Known issues) | 2,737,853 | 597,093 | +108.3 ps | `make synth` |
+| `sfec_top`, 32 lanes and the reduced list decoder, for the gate-level runs (see Known issues) | 1,142,158 and 316 macros | 230,850 | not timed, the timing step was stopped for memory | `make synth SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` |
 
 The engine's run took 43 minutes and 3.1 GB. The worst slack is taken after the
 electrical repair of `syn/timing.tcl`. For `sfec_harq`, `sfec_ldctl` and `sfec_ldrr`
@@ -266,8 +268,11 @@ than the routed design or a layout that is not clean. The flow repairs hold with
 of clock uncertainty at the macro clock pins and 50 ps elsewhere, and the corner check
 uses 50 ps everywhere, because detailed routing took up to 20 ps of hold from the
 register-file pins of `sfec_host` after the flow had repaired hold on global-route
-parasitics. `SFEC_CORES` sets the flow's thread count. Detailed routing of `sfec_host`
-peaked at 9.6 GB with 4 threads, as with 8.
+parasitics. The repair also aims 5 ps over zero on every endpoint
+(`HOLD_SLACK_MARGIN` in `syn/config.mk`), because detailed routing then took about
+1 ps from four flop-to-flop paths of `sfec_host` that the repair had left at zero.
+`SFEC_CORES` sets the flow's thread count. Detailed routing of `sfec_host` peaked at
+9.7 GB with 4 threads, as with 8.
 
 Detailed routing needs about 10 GB at 28,000 cells and about 18 GB at 60,000, so we
 lay out pieces of about 40,000 cells after synthesis at most. A larger unit is laid
@@ -323,15 +328,19 @@ and none has been laid out. The sub-module figures of `sfec_tbcrc` and `sfec_pen
 with those of their own runs (`make synth SFEC_TOP=sfec_tbcrc`, for example
 40,872 cells for the TB table).
 
-| Unit | Cells after placement | Stage reached | WC setup / hold | BC setup / hold | Router DRC | Run |
-| --- | --- | --- | --- | --- | --- | --- |
-| `sfec_host`, whole | 28,288 and 9 macros, 4,512 um2 | routed, every net | +648 / +50.5 ps | +932 / −1.0 ps (4 endpoints, TNS −3.0 ps) | 0 | `make pnr SFEC_TOP=sfec_host` |
-| `sfec_tbcrc_enc`, whole | 29,254 with 12 macros, 5,015 um2 | global routing | +435 / +0.35 ps | | not routed | `make pnr SFEC_TOP=sfec_tbcrc_enc` |
-| `sfec_ldcore`, 32 lanes | 49,272 with 30 macros, 14,052 um2 | global routing | +497 / +0.21 ps | | not routed | `make pnr SFEC_TOP=sfec_ldcore SFEC_LANES=32` |
+The layouts so far, from `make pnr-report` over their build folders:
 
-The figures of the two units stopped at global routing are the flow's own at that
-stage, over both corners with the macro margin. No unit is clean yet, so `make
-pnr-report` fails (see Known issues).
+| Unit | Cells after placement | Stage reached | WC setup / hold | BC setup / hold | Router DRC | Time, peak memory | Run |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `sfec_host`, whole | 30,568 and 9 macros, 4,678 um2 | every net routed, clean | +643.8 / +58.9 ps | +928.9 / +0.7 ps | 0 | 1 h 28 min, 9.7 GB | `make pnr SFEC_TOP=sfec_host` |
+| `sfec_tbcrc_enc`, whole | 31,809 and 12 macros, 5,202 um2 | every net routed, clean | +519.0 / +56.2 ps | +995.2 / +3.5 ps | 0 | 1 h 40 min, 10.0 GB | `make pnr SFEC_TOP=sfec_tbcrc_enc` |
+| `sfec_ldcore`, 32 lanes | 49,272 and 30 macros, 14,052 um2 | global routing, earlier tree | +497 / +0.21 ps | | not routed | | `make pnr SFEC_TOP=sfec_ldcore SFEC_LANES=32` |
+
+Both clean layouts ran with `SFEC_CORES=4` on four cores of their own, one after
+the other, from the RTL, `syn/config.mk` and `syn/constraint.sdc` of this release.
+The `sfec_ldcore` figures are the flow's own at global routing, over both corners
+with the macro margin, from a run before the hold margin of every endpoint. `make pnr-report` over a build folder that also holds
+units not yet laid out fails on their missing reports.
 
 ## Known issues
 
@@ -350,17 +359,13 @@ by a test, a probe or by reading the design.
   in `sfec_pscl`'s path ordering at +593 ps. Before the repair the worst slack is
   −219.5 ps, all of it at the read enables of the 90 path-memory tiles of `sfec_pscl`,
   driven by one gate.
-- No unit passes layout sign-off. `sfec_host` routed every net with no DRC violation
-  and misses hold at BC by 1.0 ps at four flop-to-flop endpoints of its descriptor
-  fetch (TNS −3.0 ps): global routing left them at about zero and detailed routing
-  took about 1 ps. A second attempt with a small hold margin for the whole design,
-  restarted from clock-tree synthesis, has not run (detailed routing alone takes
-  about two hours). `sfec_tbcrc_enc` and `sfec_ldcore` at 32 lanes reached global
-  routing with setup and hold met and have not been detail-routed. With its bank
-  inputs registered, the 32-lane engine now passes clock-tree synthesis, where it
-  stopped twice before on hold at the bank pins. `sfec_dma`, `sfec_tbcrc`,
-  `sfec_ldrr`, `sfec_harq`, `sfec_ldctl`, `sfec_ldenc`, `sfec_pfront`, `sfec_penc`
-  and `sfec_pscl` have not been laid out.
+- Two units pass layout sign-off, `sfec_host` and `sfec_tbcrc_enc`. `sfec_ldcore` at
+  32 lanes reached global routing with setup and hold met and has not been
+  detail-routed. `sfec_dma`, `sfec_tbcrc`, `sfec_ldrr`, `sfec_harq`, `sfec_ldctl`,
+  `sfec_ldenc`, `sfec_pfront`, `sfec_penc` and `sfec_pscl` have not been laid out.
+  Their pieces are planned above and none has been synthesized alone. Four planned
+  pieces are 2% to 9% over the 40,000 cells that route here, and `sfec_pscl` has no
+  piece that fits.
 - The reduced configuration of `sfec_pscl` (16 processing elements per path, N up to
   256) still has 240,385 cells, far more than routes here, because the LLR memory,
   the partial sums and the path memory shrink little with the lane count. The
@@ -373,17 +378,22 @@ by a test, a probe or by reading the design.
   synth SFEC_TOP=sfec_pscl` had not finished technology mapping after 90 minutes on
   two shared cores, so the −373 ps at the tile address pins of the earlier run is not
   yet shown to be gone at full size.
-- `make gate-test` and `make gate-reset` have not run on an `sfec_top` netlist. The
-  reduced top (`Lanes` 32, `PsclLanes` 16, `PsclMaxLog2N` 8) has been synthesized
-  from the RTL of this release (`make synth SFEC_LANES=32 SFEC_PSCL_LANES=16
-  SFEC_PSCL_LOG2N=8`, 1 hour 51 minutes of Yosys at a peak of 5.4 GB) to 1,142,158
-  cells and 316 macros. Its gate test was stopped in the first verilation pass, which
-  reads the whole netlist and had passed 4.4 GB after one minute, for lack of memory
-  beside a layout and other synthesis runs. The reset check needs about 12.5 GB for Icarus
-  at the 11 kB per cell measured on `sfec_host` and was not started. The reset check
-  from X passed on the netlist of `sfec_host`. The test `gate` passes on the RTL at the
-  reduced sizes (`make gate-rtl SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8`),
-  and `test-top-gate` runs it on the shipped RTL in CI.
+- `make gate-test` has not run on an `sfec_top` netlist. The gate-level runs use a
+  reduced top (`Lanes` 32, `PsclLanes` 16, `PsclMaxLog2N` 8), synthesized by `make
+  synth SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` to 1,142,158 cells and 316
+  macros in 1 hour 51 minutes at a peak of 5.4 GB, from this release's RTL before the
+  per-group read addresses of `sfec_pscl`. On that netlist `make gate-reset` passes
+  (7 minutes 43 seconds, 11.8 GB in Icarus). The first verilation pass of `make
+  gate-test` reads the whole netlist and was killed for memory at 10.1 GB beside a
+  layout, and the blocks after it would take about 40 minutes more, so the test has
+  not been run on gates. The test `gate` passes on the RTL at the reduced sizes
+  (`make gate-rtl SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8`), and
+  `test-top-gate` runs it on the shipped RTL in CI.
+- A build with fewer lanes than the lifting size (the reduced top at Z above 32)
+  takes the job without INVALID_PARAM and completes it with CRC_FAIL, where the
+  model gives OK (`make gate-rtl` with BG2, TBS 504, Z = 72). The interface specification
+  describes the 384-lane block, where every lifting size fits, and sets no rule for
+  smaller builds, which exist for layout and gate-level runs only.
 - The HARQ interlock proof (`make formal-harq`) is bounded at 12 cycles from reset,
   with 2 tags, bases within 4 beats and 2 bursts per memory, and non-reset registers
   starting at zero. It reaches one batch, read-ahead while a write is open, poisoning
@@ -404,26 +414,25 @@ by a test, a probe or by reading the design.
   counted as missed, not excluded.
 - The BG2 R = 0.9 gap of +0.247 ± 0.018 dB (`make bler-precise`) meets the 0.25 dB
   target on the point estimate, but 0.25 dB lies within one standard deviation.
-- CI took 65 minutes 39 seconds on two cores of an idle machine, over the 60-minute
-  limit and the 45 minutes aimed at, after two rounds of cuts (a lighter HARQ unit
-  build, one set of top-level flags without Verilator's DFG pass and with split
-  functions, cover-point paths that let planted-fault copies hit the compiler cache,
-  and a short encode test for five rows). The new tests of this release add about 5
-  processor-minutes. The largest shares were planted fault M42 (486
-  processor-seconds), `make elab` (340), M38's equivalence proof (200), and the
-  throughput runs (97 to 174 each). A third round of cuts has not been timed as a
-  whole. M42's fault changed the length of a split function, which moved the
-  temporaries kept in the model's class header, so its copy recompiled the whole top.
-  Without localized temporaries it recompiles 10 files, and `make mutant-M42` took 94
-  processor-seconds against 507 on the same loaded machine. M38's proof takes about a
-  minute (63 processor-seconds as `mutant-M38` in CI's runner), a make run reads the
-  makefiles in 0.5 processor-seconds instead of 1.6, and the top is built first.
-  `make elab` spends 223 of its 380 processor-seconds in Yosys's `check` of the
-  flattened design, and a check per unit would miss loops that cross units. It no
-  longer runs a second `proc` after read_slang, which lowers every process itself, and
-  keeps only that pass's constant folding, so `check` sees the same netlist. Checking
-  `sfec_ldcore` alone that way took 80 processor-seconds against 84, and the whole
-  elaboration has not been run again.
+- CI took 61 minutes 32 seconds on two cores, over the 60-minute limit and the 45
+  minutes aimed at, after three rounds of cuts, with a layout running on other cores
+  of the machine for most of the run. The third round brought the targets from 108 to
+  102.8 processor-minutes. Its cuts:
+  - Temporaries are no longer localized in the CI build of the top. M42's fault
+    changed the length of a split function, which moved the temporaries kept in the
+    model's class header, so its copy recompiled the whole top (486
+    processor-seconds). It now recompiles 10 files (74 in CI).
+  - M38's equivalence proof goes straight to k-induction on its accumulator
+    partition and groups the per-bit partitions (63 processor-seconds against 200).
+  - A make run reads the makefiles in 0.5 processor-seconds instead of 1.6, and the
+    top is built first.
+  - `make elab` drops a second `proc` after read_slang and fails on any process
+    left. It still took 387 processor-seconds, 223 of them in Yosys's `check` of the
+    flattened design, and a check per unit would miss loops that cross units.
+
+  The largest shares left are `make elab`, the throughput runs (66 to 181
+  processor-seconds each), the planted faults on the top (about 60 to 130 each, of
+  which about 40 are the copy's verilation) and M48 (181).
 - A combining job on another region, rung before a job that sets the HARQ sticky flag
   has completed, may combine or fail with HARQ_DEP (interface specification, HARQ).
 - The ports do not say which job a HARQ read serves (one AXI ID, and the
