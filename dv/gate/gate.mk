@@ -68,15 +68,25 @@ $(GATE_DIR)/blocks.vlt: $(GATE_SPLIT)/sfec_top.v
 	    if [ $$name != sfec_top ] && [ $$cells -ge $(GATE_BLOCK_CELLS) ]; then \
 	      echo "hier_block -module \"$$name\""; fi; done ) > $@
 
-# The blocks are verilated one at a time, which bounds the memory by the largest of them, and
-# then compiled with GATE_JOBS jobs.
+# The first pass only plans the blocks. Verilator hands every block the top's file list, so
+# each block would parse the whole netlist again (7 GB and several minutes a block). The
+# pass therefore runs with its block launches turned into no-ops, the top's file is taken
+# out of the blocks' argument files, and the plan's makefile then verilates the blocks one
+# at a time, each reading only its own subtree through -y, and compiles with GATE_JOBS jobs.
+GATE_PLAN    := $(GATE_DIR)/obj/Vsfec_top_hier.mk
+
 $(GATE_BIN): $(GATE_DIR)/cells.v $(GATE_DIR)/blocks.vlt $(GATE_MACROS) $(TOPTB_DEPS) $(SFEC_MODEL_LIB)
-	$(VERILATOR) --cc --exe --hierarchical -j 1 -Wno-fatal -Wno-lint -Wno-style \
-	  --x-assign unique --x-initial unique --top-module sfec_top -Mdir $(GATE_DIR)/obj -o Vsfec_top \
+	rm -rf $(GATE_DIR)/obj
+	MAKEFLAGS="-- VM_HIER_VERILATOR=true" $(VERILATOR) --cc --exe --hierarchical -j 1 -Wno-fatal -Wno-lint \
+	  -Wno-style --x-assign unique --x-initial unique --top-module sfec_top -Mdir $(GATE_DIR)/obj -o Vsfec_top \
 	  -CFLAGS "-std=c++17 -I$(abspath dv/tb) -I$(SFEC_MODEL_INC) -I$(abspath include)" \
 	  $(GATE_DIR)/blocks.vlt $(GATE_DIR)/cells.v $(GATE_MACROS) -y $(GATE_SPLIT) $(GATE_SPLIT)/sfec_top.v \
 	  $(abspath $(TOPTB_SRCS)) $(SFEC_MODEL_LIB) > $(GATE_DIR)/build.log 2>&1 || (tail -40 $(GATE_DIR)/build.log; false)
-	$(MAKE) -C $(GATE_DIR)/obj -f Vsfec_top_hier.mk hier_build -j $(GATE_JOBS) OPT_FAST=$(GATE_OPT) \
+	for file in $(GATE_DIR)/obj/*__hierMkArgs.f; do \
+	  case $$file in */Vsfec_top__hierMkArgs.f) ;; *) sed -i '\|netlist/sfec_top\.v$$|d' $$file ;; esac; done
+	$(MAKE) -C $(GATE_DIR)/obj -f $(notdir $(GATE_PLAN)) hier_verilation -j 1 >> $(GATE_DIR)/build.log 2>&1 \
+	  || (tail -40 $(GATE_DIR)/build.log; false)
+	$(MAKE) -C $(GATE_DIR)/obj -f $(notdir $(GATE_PLAN)) hier_build -j $(GATE_JOBS) OPT_FAST=$(GATE_OPT) \
 	  OPT_SLOW=$(GATE_OPT) OPT_GLOBAL=$(GATE_OPT) >> $(GATE_DIR)/build.log 2>&1 || (tail -40 $(GATE_DIR)/build.log; false)
 
 gate-test: $(GATE_BIN)
