@@ -1351,19 +1351,22 @@ netlist in one piece, so ``gate-test`` verilates every kept module of
 ``GATE_BLOCK_CELLS`` cells or more (5,000 by default) on its own
 (``--hierarchical``), one at a time. Escaped names are made plain first, because
 Verilator's wrappers for such blocks print port names unescaped, and every module
-gets a file of its own, which each block reads through ``-y``. The first pass still
-reads the whole netlist to find the blocks, so the blocks bound the memory only
-after it. ``GATE_JOBS`` sets the compile jobs and ``GATE_OPT`` (``-O0``) the C++
-optimization, because the test runs about 2,000 cycles. Icarus needs about 11 kB of
-memory per cell.
+gets a file of its own, which each block reads through ``-y``. The first pass reads
+the whole netlist to plan the blocks. Verilator hands each block the file list of
+the top, so a block would parse the whole netlist again, and the first pass is
+therefore run with its block launches made no-ops (``VM_HIER_VERILATOR`` set to
+``true`` through ``MAKEFLAGS``). The top's file is then removed from the blocks'
+argument files, and the plan's makefile verilates the blocks one at a time and
+compiles them. ``GATE_JOBS`` sets the compile jobs and ``GATE_OPT`` (``-O0``) the
+C++ optimization, because the test runs about 2,000 cycles. Icarus needs about 11 kB
+of memory per cell.
 
 The reduced top was synthesized with ``make synth SFEC_LANES=32 SFEC_PSCL_LANES=16
 SFEC_PSCL_LOG2N=8`` to 1,142,158 cells and 316 macros, of which 14 kept modules hold
 20,000 cells or more. Its tree is this release's RTL before the path memory of
-``sfec_pscl`` got a read-address register per group. The largest block,
-``sfec_pscl_llr`` with 90,561 cells, verilated alone with these cells in 3 minutes at
-2.15 GB into 88 MB of C++. At that rate the blocks of the whole netlist take about 40
-minutes one at a time, and the netlist in one piece would need about 26 GB. The runs
+``sfec_pscl`` got a read-address register per group. The first pass of ``gate-test``
+took 3 minutes 12 seconds at 10.9 GB, the blocks and the top 31 minutes at up to
+2.2 GB (``sfec_pscl_llr``), and the compile 26 minutes with two jobs. The runs
 so far:
 
 .. list-table::
@@ -1381,8 +1384,9 @@ so far:
        the ID register read back after 86 cycles, 7 minutes 43 seconds at a peak of
        11.8 GB
    * - ``make gate-test`` on the reduced netlist
-     - not run to the end. Its first verilation pass was killed by the kernel for
-       memory at 10.1 GB, beside a layout that held about 10 GB
+     - passes, the four jobs complete in 1,685 cycles as on the RTL, every record,
+       payload and coded bit equal to the model's, 1 hour 1 minute in all at a peak
+       of 11.1 GB
 
 What is not verified
 --------------------

@@ -378,17 +378,13 @@ by a test, a probe or by reading the design.
   synth SFEC_TOP=sfec_pscl` had not finished technology mapping after 90 minutes on
   two shared cores, so the −373 ps at the tile address pins of the earlier run is not
   yet shown to be gone at full size.
-- `make gate-test` has not run on an `sfec_top` netlist. The gate-level runs use a
-  reduced top (`Lanes` 32, `PsclLanes` 16, `PsclMaxLog2N` 8), synthesized by `make
-  synth SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` to 1,142,158 cells and 316
-  macros in 1 hour 51 minutes at a peak of 5.4 GB, from this release's RTL before the
-  per-group read addresses of `sfec_pscl`. On that netlist `make gate-reset` passes
-  (7 minutes 43 seconds, 11.8 GB in Icarus). The first verilation pass of `make
-  gate-test` reads the whole netlist and was killed for memory at 10.1 GB beside a
-  layout, and the blocks after it would take about 40 minutes more, so the test has
-  not been run on gates. The test `gate` passes on the RTL at the reduced sizes
-  (`make gate-rtl SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8`), and
-  `test-top-gate` runs it on the shipped RTL in CI.
+- The gate-level runs use a reduced top (`Lanes` 32, `PsclLanes` 16, `PsclMaxLog2N` 8),
+  synthesized by `make synth SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` to
+  1,142,158 cells and 316 macros in 1 hour 51 minutes at a peak of 5.4 GB, from this
+  release's RTL before the per-group read addresses of `sfec_pscl`. On that netlist
+  `make gate-reset` passes (7 minutes 43 seconds, 11.8 GB in Icarus) and `make
+  gate-test` passes (1,685 cycles, 1 hour 1 minute, 11.1 GB). The netlist has not been
+  synthesized again since that change, and the full-size top has no gate-level run.
 - A build with fewer lanes than the lifting size (the reduced top at Z above 32)
   takes the job without INVALID_PARAM and completes it with CRC_FAIL, where the
   model gives OK (`make gate-rtl` with BG2, TBS 504, Z = 72). The interface specification
