@@ -1,5 +1,6 @@
 rtl/pscl/sfec_pscl_pkg.sv
 rtl/pscl/sfec_pscl_load.sv
+rtl/pscl/sfec_pscl_llr_path.sv
 rtl/pscl/sfec_pscl_llr.sv
 rtl/pscl/sfec_pscl_sort.sv
 rtl/pscl/sfec_pscl_order.sv

@@ -35,6 +35,7 @@ module sfec_pscl_llr
 
   typedef tree_llr_t [Lanes-1:0] llr_word_t;
   typedef logic [Lanes*PolarTreeLlrWidth-1:0] llr_bits_t;
+  typedef tree_llr_t [Lanes-2:0] flop_word_t;  // small-node stages of one slot
 
   // READ TAGS
   logic                         data_valid;
@@ -88,7 +89,7 @@ module sfec_pscl_llr
     end
   end
 
-  // SOURCE SELECT
+  // OPERATION
   logic      [   StageWidth-1:0] compute_stage;
   pe_mode_e                      compute_mode;
   logic      [ReadWordWidth-1:0] compute_word;
@@ -96,9 +97,6 @@ module sfec_pscl_llr
   logic                          compute_split;
   logic      [   StageWidth-1:0] parent_stage;
   llr_word_t                     channel_word;
-  llr_word_t                     flop_view     [FlopStages] [Paths];
-  llr_word_t                     source        [     Paths];
-  llr_word_t                     hold          [     Paths];
 
   assign compute_stage = flop_op ? op_stage : data_stage;
   assign compute_mode  = flop_op ? op_mode : data_mode;
@@ -110,68 +108,6 @@ module sfec_pscl_llr
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       channel_word[lane] = tree_llr_t'(signed'(channel_data[lane]));
-    end
-  end
-
-  always_comb begin
-    for (int unsigned path = 0; path < Paths; path++) begin
-      path_t slot;
-      slot = '0;
-      for (int unsigned stage = 0; stage < TreeStages; stage++) begin
-        if (parent_stage == StageWidth'(stage)) begin
-          slot = llr_pointer[path][stage];
-        end
-      end
-      if (flop_op) begin
-        source[path] = '0;
-        for (int unsigned stage = 0; stage < FlopStages; stage++) begin
-          if (parent_stage == StageWidth'(stage)) begin
-            source[path] = flop_view[stage][slot];
-          end
-        end
-      end else if (data_channel) begin
-        source[path] = channel_word;
-      end else begin
-        source[path] = ram_data[slot];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (data_valid && data_hold) begin
-      hold <= source;
-    end
-  end
-
-  // LANES
-  llr_word_t lane_out[Paths];
-
-  always_comb begin
-    for (int unsigned path = 0; path < Paths; path++) begin
-      llr_word_t first;
-      llr_word_t second;
-      logic [Lanes-1:0] left_beta;
-      left_beta = beta[path][{compute_word, WordWidth'(0)}+:Lanes];
-      if (compute_split) begin
-        first  = hold[path];
-        second = source[path];
-      end else begin
-        first  = source[path];
-        second = source[path];
-        for (int unsigned stage = 0; stage < FlopStages; stage++) begin
-          if (compute_stage == StageWidth'(stage)) begin
-            second = llr_word_t'(llr_bits_t'(source[path]) >> (PolarTreeLlrWidth * (1 << stage)));
-          end
-        end
-      end
-      for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        case (compute_mode)
-          PE_F: lane_out[path][lane] = llr_f(first[lane], second[lane]);
-          PE_G: lane_out[path][lane] = llr_g(first[lane], second[lane], left_beta[lane]);
-          PE_PASS: lane_out[path][lane] = first[lane];
-          default: lane_out[path][lane] = first[lane];
-        endcase
-      end
     end
   end
 
@@ -197,7 +133,6 @@ module sfec_pscl_llr
 
   always_ff @(posedge clk) begin
     if (compute_valid) begin
-      node_llr <= lane_out;
       result_stage <= compute_stage;
     end
   end
@@ -250,55 +185,9 @@ module sfec_pscl_llr
     );
   end
 
-  // FLOP STAGES
-  for (genvar stage = 0; stage < FlopStages; stage++) begin : g_stage
-    tree_llr_t [(1<<stage)-1:0] value[Paths];
-
-    always_ff @(posedge clk) begin
-      if (compute_valid && (compute_stage == StageWidth'(unsigned'(stage)))) begin
-        for (int unsigned path = 0; path < Paths; path++) begin
-          value[path] <= lane_out[path][(1<<stage)-1:0];
-        end
-      end
-    end
-
-    always_comb begin
-      for (int unsigned slot = 0; slot < Paths; slot++) begin
-        flop_view[stage][slot] = '0;
-        flop_view[stage][slot][(1<<stage)-1:0] = value[slot];
-      end
-    end
-  end
-
-  // RATE-0 COST
-  // The adder tree is registered before accumulation. A clear drops sums still in flight
-  // from the previous node. The sum keeps a bit above the cost with few lanes as well.
-  localparam int unsigned SumWidth = (MagnitudeWidth + WordWidth > CostWidth) ?
-      MagnitudeWidth + WordWidth : CostWidth + 1;
-  localparam int unsigned TreeLevels = WordWidth;
-
-  logic [SumWidth-1:0] word_sum  [Paths];
-  logic                sum_valid;
-  logic [SumWidth-1:0] tree      [Paths] [TreeLevels+1][Lanes];
-
-  always_comb begin
-    for (int unsigned path = 0; path < Paths; path++) begin
-      for (int unsigned lane = 0; lane < Lanes; lane++) begin
-        tree[path][0][lane] = '0;
-        if (node_llr[path][lane][PolarTreeLlrWidth-1] && ((lane >> result_stage) == 0)) begin
-          tree[path][0][lane] = SumWidth'(llr_magnitude(node_llr[path][lane]));
-        end
-      end
-      for (int unsigned level = 1; level <= TreeLevels; level++) begin
-        for (int unsigned lane = 0; lane < Lanes; lane++) begin
-          tree[path][level][lane] = '0;
-          if (lane < (Lanes >> level)) begin
-            tree[path][level][lane] = tree[path][level-1][2*lane] + tree[path][level-1][2*lane+1];
-          end
-        end
-      end
-    end
-  end
+  // PATH LANES
+  logic       sum_valid;
+  flop_word_t flop_values[Paths];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -308,18 +197,33 @@ module sfec_pscl_llr
     end
   end
 
-  always_ff @(posedge clk) begin
-    for (int unsigned path = 0; path < Paths; path++) begin
-      word_sum[path] <= tree[path][TreeLevels][0];
-      if (cost_clear) begin
-        node_cost[path] <= '0;
-      end else if (sum_valid) begin
-        node_cost[path] <= cost_add(
-            node_cost[path],
-            (word_sum[path] > SumWidth'({CostWidth{1'b1}})) ? '1 : CostWidth'(word_sum[path])
-        );
-      end
-    end
+  for (genvar path = 0; path < Paths; path++) begin : g_path
+    sfec_pscl_llr_path #(
+        .Lanes   (Lanes),
+        .MaxLog2N(MaxLog2N)
+    ) u_lanes (
+        .clk          (clk),
+        .flop_op      (flop_op),
+        .data_channel (data_channel),
+        .hold_load    (data_valid && data_hold),
+        .compute_valid(compute_valid),
+        .compute_split(compute_split),
+        .compute_stage(compute_stage),
+        .compute_mode (compute_mode),
+        .compute_word (compute_word),
+        .parent_stage (parent_stage),
+        .llr_pointer  (llr_pointer[path]),
+        .beta         (beta[path]),
+        .channel_word (channel_word),
+        .ram_data     (ram_data),
+        .flop_values  (flop_values),
+        .result_stage (result_stage),
+        .sum_valid    (sum_valid),
+        .cost_clear   (cost_clear),
+        .flop_value   (flop_values[path]),
+        .node_llr     (node_llr[path]),
+        .node_cost    (node_cost[path])
+    );
   end
 
 endmodule
