@@ -784,7 +784,9 @@ two parameters in each module. Its parts are listed below.
    * - ``sfec_pscl_walk``
      - depth-first walk of the decoding tree, f and g operations, path updates
    * - ``sfec_pscl_llr``
-     - tree LLR memories of the eight paths, the f and g lanes, rate-0 costs
+     - path memory of the tree LLRs, its address registers, operation decode
+   * - ``sfec_pscl_llr_path``
+     - one per path: source select, f and g lanes, LLR stages in flops, rate-0 cost
    * - ``sfec_pscl_paths``
      - metrics, memory pointers, PC registers, candidate forming, decided-bit words
    * - ``sfec_pscl_sort``
@@ -839,6 +841,10 @@ An operation computes one stage for all paths in lockstep, 64 lanes per path a c
 - The lanes write a result register that also holds the LLRs of the node just
   computed. Rate-0 costs are summed from it in an adder tree with one register stage
   and accumulated per operation.
+- Everything that is kept per path (source select, hold register, lanes, result
+  register, the stages in flops and the rate-0 cost) is in ``sfec_pscl_llr_path``,
+  eight instances with the same parameters. A path reads the stages in flops of the
+  slot its pointer names, so every instance gets the flop stages of all eight.
 
 The walk enters the child one cycle after an operation from flops, two after one from
 the path memory or the channel memory, and three when stages 6 to 9 were written, so
