@@ -251,7 +251,9 @@ path-memory group got its own read-address register. Before electrical repair th
 run had −373 ps at the read address, which one gate drove to all 90 tiles. The
 reduced `sfec_pscl` build has the registers and gives +709 ps both before and after
 the repair, on an output port, and its worst path between registers has +906 ps.
-That run took 1 hour 35 minutes on two shared cores with a peak of 1.3 GB. The
+That run took 1 hour 35 minutes on two shared cores with a peak of 1.3 GB. It is
+from the RTL before the lanes of each path moved into `sfec_pscl_llr_path`, which
+changed the hierarchy and no logic. The
 `sfec_tbcrc_enc`, `sfec_ldrr`, `sfec_harq`, `sfec_host`, `sfec_dma`, `sfec_ldenc`
 and `sfec_pfront` figures are from an earlier run on RTL that this release changed
 only in bound checkers. `sfec_tbcrc` and `sfec_penc` were synthesized again on this
@@ -304,7 +306,7 @@ Every layout is started as `make pnr` with the variables given.
 | `sfec_ldcore` | whole at 32 lanes, the smallest, because lanes come in groups of 32 | 46,359 | `SFEC_TOP=sfec_ldcore SFEC_LANES=32` |
 | `sfec_ldenc` | `sfec_ldenc_code` without its shifter, the shifter (one bit wide), `sfec_ldenc_out`, `sfec_ldenc_load`, and the unit without the code, output and load (serializer, writer, bank RAMs and their control) | 33,276, 18,245, 20,355, 15,341, 32,441 | `SFEC_TOP=sfec_ldenc_code SFEC_CUT=sfec_ldcore_shifter`, `SFEC_TOP=sfec_ldcore_shifter SFEC_PARAMETERS="Width 1"`, `SFEC_TOP=sfec_ldenc_out` and likewise, `SFEC_TOP=sfec_ldenc SFEC_CUT="sfec_ldenc_code sfec_ldenc_out sfec_ldenc_load"` |
 | `sfec_pfront` | `sfec_polar_build` (its defaults are this unit's sizes), `sfec_pfront_recover` without its column table, the column table, and the unit without the build and the recovery (fetch, output, queues, job control) | 43,638, 42,301, 20,664, 28,554 | `SFEC_TOP=sfec_polar_build`, `SFEC_TOP=sfec_pfront_recover SFEC_CUT=u_columns`, `SFEC_TOP=sfec_ram_1r1w SFEC_PARAMETERS="Width 15 Depth 256"`, `SFEC_TOP=sfec_pfront SFEC_CUT="sfec_polar_build sfec_pfront_recover"` |
-| `sfec_pscl` | not settled (see the notes) | 238,333 at 16 processing elements per path and N up to 256 | |
+| `sfec_pscl` | at 16 processing elements per path and N up to 256: the lanes of one path (`sfec_pscl_llr_path`, eight alike), `sfec_pscl_llr` without them (path memory, its registers, operation decode), `sfec_pscl_paths` without its sorter, the sorter, `sfec_pscl_beta`, `sfec_pscl_load`, `sfec_pscl_order`, and the unit without the last five (walk, result) | 11,187 (89,496 for the eight), 18,577 and 23 tiles, 36,683, 11,878, 36,171, 25,416, 13,575, 31,636 | `SFEC_TOP=sfec_pscl_llr_path SFEC_PARAMETERS="Lanes 16 MaxLog2N 8"`, `SFEC_TOP=sfec_pscl_llr SFEC_PARAMETERS="Lanes 16 MaxLog2N 8" SFEC_CUT=sfec_pscl_llr_path`, `SFEC_TOP=sfec_pscl_paths SFEC_PARAMETERS="Lanes 16 MaxLog2N 8" SFEC_CUT=sfec_pscl_sort`, `SFEC_TOP=sfec_pscl_sort`, `SFEC_TOP=sfec_pscl_beta SFEC_PARAMETERS="Lanes 16 MaxLog2N 8"` and likewise for `sfec_pscl_load`, `SFEC_TOP=sfec_pscl_order SFEC_PARAMETERS="Lanes 16"`, `SFEC_TOP=sfec_pscl SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8 SFEC_CUT="sfec_pscl_llr sfec_pscl_paths sfec_pscl_beta sfec_pscl_load sfec_pscl_order"` |
 | `sfec_penc` | `sfec_polar_build` at this unit's sizes, `sfec_penc_code` without it, and the unit without `sfec_penc_code` (job control, result writer) | 40,896, 39,373, 4,430 | `SFEC_TOP=sfec_polar_build SFEC_PARAMETERS="MaxLog2N 9 Lanes 16"`, `SFEC_TOP=sfec_penc_code SFEC_CUT=sfec_polar_build`, `SFEC_TOP=sfec_penc SFEC_CUT=sfec_penc_code` |
 
 Notes on the plan:
@@ -319,14 +321,37 @@ Notes on the plan:
   `sfec_ldcore_cnu` (15,385 cells) and the rest (30,974).
 - `sfec_ldctl` at 32 lanes has about 69,550 cells, so its two engine controllers are
   laid out apart from the dispatch.
-- `sfec_pscl` has no cut that fits at these sizes. Its LLR memory (`sfec_pscl_llr`,
-  90,590 cells) is a single module, and the path logic (`sfec_pscl_paths`) has 48,411.
+- The `sfec_pscl` figures are from each piece's own `make synth` with the variables
+  above, and the eight pieces together hold all of the reduced unit's logic. Most of
+  the cells of `sfec_pscl_llr` without its lanes are buffers that copy the memory
+  data and the flop stages to the ports of the eight cut instances. The rest of the
+  unit with `sfec_pscl_order` left in has 43,770 cells, so the ordering is a piece of
+  its own.
 
-Every piece with parameters or a cut has been read and cut as above (the first step
-of `make synth`, with the same variables). No piece has yet been synthesized alone,
-and none has been laid out. The sub-module figures of `sfec_tbcrc` and `sfec_penc` agree within 5%
-with those of their own runs (`make synth SFEC_TOP=sfec_tbcrc`, for example
-40,872 cells for the TB table).
+The table below gives the pieces of `sfec_pscl` synthesized alone at the slow corner,
+as in the Synthesis section. A worst path that starts or ends at a port is measured
+against the 0.9 ns port budget at that end. Inside the unit such a path runs between
+registers of two pieces and is timed only in the synthesis of the whole unit.
+
+| Piece | Cells | Area (um2) | Worst setup slack, mapped and after repair | Worst between registers |
+| --- | --- | --- | --- | --- |
+| `sfec_pscl_llr_path` | 11,187 | 1,302 | +825.1 ps, input port to the result register | +1,891.6 ps |
+| `sfec_pscl_llr` without the lanes | 18,577 and 23 tiles | 3,718 | +886.9 ps, port to port | +2,615.0 ps |
+| `sfec_pscl_paths` without the sorter | 36,683 | 3,917 | +412.0 ps, port to port (candidate metrics) | +2,153.8 ps |
+| `sfec_pscl_sort` | 11,878 | 1,399 | +980.7 ps, register to output port | +1,934.5 ps |
+| `sfec_pscl_beta` | 36,171 | 4,019 | +1,051.4 ps, input port to a register | +2,255.5 ps |
+| `sfec_pscl_load` | 25,416 | 3,636 | +618.1 ps, port to port (node class) | +2,365.1 ps |
+| `sfec_pscl_order` | 13,575 | 1,732 | +858.6 ps, between registers | +858.6 ps |
+| `sfec_pscl` without the five | 31,636 | 3,825 | +253.9 ps, port to port (result bits) | +1,208.3 ps |
+
+Electrical repair changed no piece's worst slack. Each run took up to five minutes of
+Yosys with a peak of at most 330 MB.
+
+Every other piece with parameters or a cut has been read and cut as above (the first
+step of `make synth`, with the same variables). Apart from those of `sfec_pscl`, no
+piece has yet been synthesized alone, and none has been laid out. The sub-module
+figures of `sfec_tbcrc` and `sfec_penc` agree within 5% with those of their own runs
+(`make synth SFEC_TOP=sfec_tbcrc`, for example 40,872 cells for the TB table).
 
 The layouts so far, from `make pnr-report` over their build folders:
 
@@ -363,14 +388,16 @@ by a test, a probe or by reading the design.
   32 lanes reached global routing with setup and hold met and has not been
   detail-routed. `sfec_dma`, `sfec_tbcrc`, `sfec_ldrr`, `sfec_harq`, `sfec_ldctl`,
   `sfec_ldenc`, `sfec_pfront`, `sfec_penc` and `sfec_pscl` have not been laid out.
-  Their pieces are planned above and none has been synthesized alone. Four planned
-  pieces are 2% to 9% over the 40,000 cells that route here, and `sfec_pscl` has no
-  piece that fits.
+  Their pieces are planned above, and only those of `sfec_pscl` have been
+  synthesized alone. Four planned pieces are 2% to 9% over the 40,000 cells that
+  route here.
 - The reduced configuration of `sfec_pscl` (16 processing elements per path, N up to
-  256) still has 240,385 cells, far more than routes here, because the LLR memory,
-  the partial sums and the path memory shrink little with the lane count. The
-  smallest legal size (8 per path, N up to 128) has been neither tested nor
-  synthesized. The reduced build decodes rate-1 nodes of one word only, so it is not
+  256) still has about 240,000 cells, because the LLR memory, the partial sums and
+  the path memory shrink little with the lane count, so it is split into eight
+  layout pieces. The paths between them are timed only in the synthesis of the
+  whole reduced unit, which has not been rerun since the lanes of each path moved
+  into their own module. The smallest legal size (8 per path, N up to 128) has been
+  neither tested nor synthesized. The reduced build decodes rate-1 nodes of one word only, so it is not
   bit-exact with the reference model on codes with a larger all-information node,
   and `test-pscl-reduced` leaves such codes out. It exists for layout only.
 - Every path-memory group of `sfec_pscl` now takes its read address from its own
