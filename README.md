@@ -359,6 +359,8 @@ The layouts so far, from `make pnr-report` over their build folders:
 | --- | --- | --- | --- | --- | --- | --- | --- |
 | `sfec_host`, whole | 30,568 and 9 macros, 4,678 um2 | every net routed, clean | +643.8 / +58.9 ps | +928.9 / +0.7 ps | 0 | 1 h 28 min, 9.7 GB | `make pnr SFEC_TOP=sfec_host` |
 | `sfec_tbcrc_enc`, whole | 31,809 and 12 macros, 5,202 um2 | every net routed, clean | +519.0 / +56.2 ps | +995.2 / +3.5 ps | 0 | 1 h 40 min, 10.0 GB | `make pnr SFEC_TOP=sfec_tbcrc_enc` |
+| `sfec_dma_write`, whole (write engine of `sfec_dma`) | 22,621, 2,593 um2 | every net routed, clean | +733.7 / +59.6 ps | +969.4 / +4.0 ps | 0 | 1 h 31 min, 7.0 GB | `make pnr SFEC_TOP=sfec_dma_write` |
+| `sfec_penc` without `sfec_penc_code` (job control, result writer) | 5,568, 554 um2 | every net routed, clean | +998.8 / +59.3 ps | +1,078.8 / +3.9 ps | 0 | 29 min, 2.1 GB | `make pnr SFEC_TOP=sfec_penc SFEC_CUT=sfec_penc_code` |
 | `sfec_ldcore`, 32 lanes | 49,272 and 30 macros, 14,052 um2 | global routing, earlier tree | +497 / +0.21 ps | | not routed | | `make pnr SFEC_TOP=sfec_ldcore SFEC_LANES=32` |
 
 Both clean layouts ran with `SFEC_CORES=4` on four cores of their own, one after
