@@ -6,8 +6,43 @@ import sys
 import numpy as np
 from py3gpp import nrCRCEncode, nrCodeBlockSegmentLDPC, nrLDPCEncode, nrRateMatchLDPC
 from py3gpp.nrDLSCHInfo import getZarray, getZlist
-from py3gpp.nrLDPCEncode import _encode, _gen_submat, _lift_basegraph, _load_basegraph
 from py3gpp.nrRateMatchLDPC import _rateMatch
+
+# PY3GPP MATRIX CACHE
+# nrLDPCEncode reads the base graph from its CSV file, lifts it and inverts the parity part
+# again for every call, which took three quarters of the time of a 200-block image. These
+# steps depend only on the graph and the lifting size, so each result is kept for the
+# process. nrLDPCEncode looks them up in its own module, where they are replaced by the
+# cached versions, and the encoding itself is still py3gpp's.
+py3gpp_encoder = sys.modules["py3gpp.nrLDPCEncode"]
+_encode = py3gpp_encoder._encode
+_py3gpp_load_basegraph = py3gpp_encoder._load_basegraph
+_py3gpp_lift_basegraph = py3gpp_encoder._lift_basegraph
+_py3gpp_gen_submat = py3gpp_encoder._gen_submat
+matrix_cache = {}
+
+
+def cached(key, compute):
+    if key not in matrix_cache:
+        matrix_cache[key] = compute()
+    return matrix_cache[key]
+
+
+def _load_basegraph(i_ls, bgn):
+    return cached(("graph", i_ls, bgn), lambda: _py3gpp_load_basegraph(i_ls, bgn)).copy()
+
+
+def _lift_basegraph(bm, z):
+    return cached(("lift", bm.shape, bm.tobytes(), z), lambda: _py3gpp_lift_basegraph(bm, z))
+
+
+def _gen_submat(bm, k_b, z, bgn):
+    return cached(("parts", bm.shape, bm.tobytes(), k_b, z, bgn), lambda: _py3gpp_gen_submat(bm, k_b, z, bgn))
+
+
+py3gpp_encoder._load_basegraph = _load_basegraph
+py3gpp_encoder._lift_basegraph = _lift_basegraph
+py3gpp_encoder._gen_submat = _gen_submat
 
 MODULATION = {1: "BPSK", 2: "QPSK", 4: "16QAM", 6: "64QAM", 8: "256QAM"}
 RV_STEP = {1: (0, 17, 33, 56), 2: (0, 13, 25, 43)}
