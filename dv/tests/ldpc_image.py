@@ -10,34 +10,33 @@ from py3gpp.nrRateMatchLDPC import _rateMatch
 
 # PY3GPP MATRIX CACHE
 # nrLDPCEncode reads the base graph from its CSV file, lifts it and inverts the parity part
-# again for every call, which took three quarters of the time of a 200-block image. These
-# steps depend only on the graph and the lifting size, so each result is kept for the
-# process. nrLDPCEncode looks them up in its own module, where they are replaced by the
-# cached versions, and the encoding itself is still py3gpp's.
+# again for every call, which took three quarters of the time of a 200-block image. Each
+# result depends only on its arguments, so it is kept for the process, in py3gpp's own
+# module, where nrLDPCEncode looks it up. The encoding itself is still py3gpp's.
 py3gpp_encoder = sys.modules["py3gpp.nrLDPCEncode"]
+py3gpp_functions = {name: getattr(py3gpp_encoder, name)
+                    for name in ("_load_basegraph", "_lift_basegraph", "_gen_submat")}
 _encode = py3gpp_encoder._encode
-_py3gpp_load_basegraph = py3gpp_encoder._load_basegraph
-_py3gpp_lift_basegraph = py3gpp_encoder._lift_basegraph
-_py3gpp_gen_submat = py3gpp_encoder._gen_submat
 matrix_cache = {}
 
 
-def cached(key, compute):
+def cached(name, *arguments):
+    key = (name,) + tuple((a.shape, a.tobytes()) if isinstance(a, np.ndarray) else a for a in arguments)
     if key not in matrix_cache:
-        matrix_cache[key] = compute()
+        matrix_cache[key] = py3gpp_functions[name](*arguments)
     return matrix_cache[key]
 
 
 def _load_basegraph(i_ls, bgn):
-    return cached(("graph", i_ls, bgn), lambda: _py3gpp_load_basegraph(i_ls, bgn)).copy()
+    return cached("_load_basegraph", i_ls, bgn).copy()
 
 
 def _lift_basegraph(bm, z):
-    return cached(("lift", bm.shape, bm.tobytes(), z), lambda: _py3gpp_lift_basegraph(bm, z))
+    return cached("_lift_basegraph", bm, z)
 
 
 def _gen_submat(bm, k_b, z, bgn):
-    return cached(("parts", bm.shape, bm.tobytes(), k_b, z, bgn), lambda: _py3gpp_gen_submat(bm, k_b, z, bgn))
+    return cached("_gen_submat", bm, k_b, z, bgn)
 
 
 py3gpp_encoder._load_basegraph = _load_basegraph
