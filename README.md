@@ -433,6 +433,27 @@ by a test, a probe or by reading the design.
   The largest shares left are `make elab`, the throughput runs (66 to 181
   processor-seconds each), the planted faults on the top (about 60 to 130 each, of
   which about 40 are the copy's verilation) and M48 (181).
+
+  A fourth round has not been measured by `.ci/run` under the conditions above. Its
+  cuts:
+  - `make elab` cuts buffers and multiplexers wider than 64 bits into slices before
+    `check` (`dv/scripts/elab_split.v`), because `check` copies a cell's whole port
+    for each bit-level edge. The slices keep every bit's drivers, loads and edges. On
+    the saved design, `check` took 89 processor-seconds and the slicing 18, against
+    212 for `check` alone.
+  - The image generators and the engine's case generator keep py3gpp's lifted base
+    graphs and parity inverses for the process, and the images are the same byte for
+    byte. The 200-block retransmission image took 7 processor-seconds instead of 33,
+    the Z = 192 and Z = 96 images 5 and 4 instead of 26 and 14, and the engine's case
+    files 14 instead of 33, which each planted fault on `test-ldcore` pays again.
+
+  `make ci` on cores 0 and 1, with a cold compiler cache of its own, passed 175
+  targets in 101.9 processor-minutes after 16 minutes of builds, and took 80 minutes
+  in all. Other jobs shared those two cores for the whole run, so the times are not
+  comparable with the 61 minutes above. `make elab` took 316 processor-seconds (387
+  before) and `test-top-throughput-retx1` 129 (181). M48's fault reorders two members
+  of the list decoder model's class header, so its copy recompiles every file of that
+  model (158 processor-seconds).
 - A combining job on another region, rung before a job that sets the HARQ sticky flag
   has completed, may combine or fail with HARQ_DEP (interface specification, HARQ).
 - The ports do not say which job a HARQ read serves (one AXI ID, and the
