@@ -6,8 +6,42 @@ import sys
 import numpy as np
 from py3gpp import nrCRCEncode, nrCodeBlockSegmentLDPC, nrLDPCEncode, nrRateMatchLDPC
 from py3gpp.nrDLSCHInfo import getZarray, getZlist
-from py3gpp.nrLDPCEncode import _encode, _gen_submat, _lift_basegraph, _load_basegraph
 from py3gpp.nrRateMatchLDPC import _rateMatch
+
+# PY3GPP MATRIX CACHE
+# nrLDPCEncode reads the base graph from its CSV file, lifts it and inverts the parity part
+# again for every call, which took three quarters of the time of a 200-block image. Each
+# result depends only on its arguments, so it is kept for the process, in py3gpp's own
+# module, where nrLDPCEncode looks it up. The encoding itself is still py3gpp's.
+py3gpp_encoder = sys.modules["py3gpp.nrLDPCEncode"]
+py3gpp_functions = {name: getattr(py3gpp_encoder, name)
+                    for name in ("_load_basegraph", "_lift_basegraph", "_gen_submat")}
+_encode = py3gpp_encoder._encode
+matrix_cache = {}
+
+
+def cached(name, *arguments):
+    key = (name,) + tuple((a.shape, a.tobytes()) if isinstance(a, np.ndarray) else a for a in arguments)
+    if key not in matrix_cache:
+        matrix_cache[key] = py3gpp_functions[name](*arguments)
+    return matrix_cache[key]
+
+
+def _load_basegraph(i_ls, bgn):
+    return cached("_load_basegraph", i_ls, bgn).copy()
+
+
+def _lift_basegraph(bm, z):
+    return cached("_lift_basegraph", bm, z)
+
+
+def _gen_submat(bm, k_b, z, bgn):
+    return cached("_gen_submat", bm, k_b, z, bgn)
+
+
+py3gpp_encoder._load_basegraph = _load_basegraph
+py3gpp_encoder._lift_basegraph = _lift_basegraph
+py3gpp_encoder._gen_submat = _gen_submat
 
 MODULATION = {1: "BPSK", 2: "QPSK", 4: "16QAM", 6: "64QAM", 8: "256QAM"}
 RV_STEP = {1: (0, 17, 33, 56), 2: (0, 13, 25, 43)}
