@@ -1,4 +1,3 @@
-
 (* techmap_celltype = "$buf" *)
 module elab_split_buf (
     A,
