@@ -361,10 +361,20 @@ The layouts so far, from `make pnr-report` over their build folders:
 | `sfec_tbcrc_enc`, whole | 31,809 and 12 macros, 5,202 um2 | every net routed, clean | +519.0 / +56.2 ps | +995.2 / +3.5 ps | 0 | 1 h 40 min, 10.0 GB | `make pnr SFEC_TOP=sfec_tbcrc_enc` |
 | `sfec_dma_write`, whole (write engine of `sfec_dma`) | 22,621, 2,593 um2 | every net routed, clean | +733.7 / +59.6 ps | +969.4 / +4.0 ps | 0 | 1 h 31 min, 7.0 GB | `make pnr SFEC_TOP=sfec_dma_write` |
 | `sfec_penc` without `sfec_penc_code` (job control, result writer) | 5,568, 554 um2 | every net routed, clean | +998.8 / +59.3 ps | +1,078.8 / +3.9 ps | 0 | 29 min, 2.1 GB | `make pnr SFEC_TOP=sfec_penc SFEC_CUT=sfec_penc_code` |
+| `sfec_dma_read`, whole (read engine of `sfec_dma`) | 48,169 and 32 macros after global placement | clock-tree synthesis, stopped by the hold repair | | | not routed | 25 min | `make pnr SFEC_TOP=sfec_dma_read` |
 | `sfec_ldcore`, 32 lanes | 49,272 and 30 macros, 14,052 um2 | global routing, earlier tree | +497 / +0.21 ps | | not routed | | `make pnr SFEC_TOP=sfec_ldcore SFEC_LANES=32` |
 
-Both clean layouts ran with `SFEC_CORES=4` on four cores of their own, one after
-the other, from the RTL, `syn/config.mk` and `syn/constraint.sdc` of this release.
+The clean layouts ran from the RTL, `syn/config.mk` and `syn/constraint.sdc` of this
+release, `sfec_host` and `sfec_tbcrc_enc` with `SFEC_CORES=4` on four cores of their
+own, and the others with four or two threads beside a gate-level build and another
+layout. The layout of `sfec_dma_read` stopped in clock-tree synthesis. After the
+clock tree, 8,040 endpoints missed hold, with a worst of −184.2 ps, all at the
+write-data pins of the 32 `fakeregfile_128x64` tiles of its read buffer, whose
+write data fan out from one set of flops. The hold repair inserted 9,255 buffers and
+then reached the flow's buffer limit with −24.0 ps left against the 80 ps macro
+margin. The engine RAMs of `sfec_ldcore` avoid this by registering every RAM input
+on the falling edge next to its tiles, with flops per group (Group RAMs in the design
+notes). The read buffer needs the same before the second attempt.
 The `sfec_ldcore` figures are the flow's own at global routing, over both corners
 with the macro margin, from a run before the hold margin of every endpoint. `make pnr-report` over a build folder that also holds
 units not yet laid out fails on their missing reports.
