@@ -302,7 +302,7 @@ Every layout is started as `make pnr` with the variables given.
 | `sfec_tbcrc` | TB table, and the unit without it (planner, emitter, desegmentation, combiner, write buffer) | 41,424, 40,542 | `SFEC_TOP=sfec_tbcrc_table`, `SFEC_TOP=sfec_tbcrc SFEC_CUT=sfec_tbcrc_table` |
 | `sfec_ldrr` | transpose, store, align and read-out, and the unit without these four (fetch, set-up, walk, accumulation, queues, half control) | 24,405, 19,045, 14,916, 13,714, 38,140 | `SFEC_TOP=sfec_ldrr_transpose` and likewise, `SFEC_TOP=sfec_ldrr SFEC_CUT="sfec_ldrr_transpose sfec_ldrr_store sfec_ldrr_align sfec_ldrr_readout"` |
 | `sfec_harq` | merge, track and writer, and the unit without these three (front, reader) | 33,279, 21,620, 21,285, 28,562 | `SFEC_TOP=sfec_harq_merge` and likewise, `SFEC_TOP=sfec_harq SFEC_CUT="sfec_harq_merge sfec_harq_track sfec_harq_writer"` |
-| `sfec_ldctl` | one engine controller at 32 lanes, and the unit at 32 lanes without the two (dispatch) | 32,859 and 32,968 for the two engines, 3,719 | `SFEC_TOP=sfec_ldctl_engine SFEC_PARAMETERS="Lanes 32"`, `SFEC_TOP=sfec_ldctl SFEC_LANES=32 SFEC_CUT=sfec_ldctl_engine` |
+| `sfec_ldctl` | one engine controller at 32 lanes, and the unit at 32 lanes without the two (dispatch) | 32,859 and 32,968 for the two engines, 3,719 | `SFEC_TOP=sfec_ldctl_engine SFEC_PARAMETERS="Lanes 32"`, `SFEC_TOP=sfec_ldctl SFEC_LANES=32 SFEC_CUT=sfec_ldctl_engine CORE_UTILIZATION=25` |
 | `sfec_ldcore` | whole at 32 lanes, the smallest, because lanes come in groups of 32 | 46,359 | `SFEC_TOP=sfec_ldcore SFEC_LANES=32` |
 | `sfec_ldenc` | `sfec_ldenc_code` without its shifter, the shifter (one bit wide), `sfec_ldenc_out`, `sfec_ldenc_load`, and the unit without the code, output and load (serializer, writer, bank RAMs and their control) | 33,276, 18,245, 20,355, 15,341, 32,441 | `SFEC_TOP=sfec_ldenc_code SFEC_CUT=sfec_ldcore_shifter`, `SFEC_TOP=sfec_ldcore_shifter SFEC_PARAMETERS="Width 1"`, `SFEC_TOP=sfec_ldenc_out` and likewise, `SFEC_TOP=sfec_ldenc SFEC_CUT="sfec_ldenc_code sfec_ldenc_out sfec_ldenc_load"` |
 | `sfec_pfront` | `sfec_polar_build` (its defaults are this unit's sizes), `sfec_pfront_recover` without its column table, the column table, and the unit without the build and the recovery (fetch, output, queues, job control) | 43,638, 42,301, 20,664, 28,554 | `SFEC_TOP=sfec_polar_build`, `SFEC_TOP=sfec_pfront_recover SFEC_CUT=u_columns`, `SFEC_TOP=sfec_ram_1r1w SFEC_PARAMETERS="Width 15 Depth 256"`, `SFEC_TOP=sfec_pfront SFEC_CUT="sfec_polar_build sfec_pfront_recover"` |
@@ -320,7 +320,9 @@ Notes on the plan:
 - `sfec_ldcore` at 32 lanes is 16% over. If it does not route, it can be cut into
   `sfec_ldcore_cnu` (15,385 cells) and the rest (30,974).
 - `sfec_ldctl` at 32 lanes has about 69,550 cells, so its two engine controllers are
-  laid out apart from the dispatch.
+  laid out apart from the dispatch. The dispatch has 4,287 ports on 3,719 cells, more
+  than the pin positions of the die that 40% utilization gives, so its layout sets the
+  flow's `CORE_UTILIZATION` to 25.
 - The `sfec_pscl` figures are from each piece's own `make synth` with the variables
   above, and the eight pieces together hold all of the reduced unit's logic. Most of
   the cells of `sfec_pscl_llr` without its lanes are buffers that copy the memory
@@ -361,6 +363,7 @@ The layouts so far, from `make pnr-report` over their build folders:
 | `sfec_tbcrc_enc`, whole | 31,809 and 12 macros, 5,202 um2 | every net routed, clean | +519.0 / +56.2 ps | +995.2 / +3.5 ps | 0 | 1 h 40 min, 10.0 GB | `make pnr SFEC_TOP=sfec_tbcrc_enc` |
 | `sfec_dma_write`, whole (write engine of `sfec_dma`) | 22,621, 2,593 um2 | every net routed, clean | +733.7 / +59.6 ps | +969.4 / +4.0 ps | 0 | 1 h 31 min, 7.0 GB | `make pnr SFEC_TOP=sfec_dma_write` |
 | `sfec_penc` without `sfec_penc_code` (job control, result writer) | 5,568, 554 um2 | every net routed, clean | +998.8 / +59.3 ps | +1,078.8 / +3.9 ps | 0 | 29 min, 2.1 GB | `make pnr SFEC_TOP=sfec_penc SFEC_CUT=sfec_penc_code` |
+| `sfec_ldctl` at 32 lanes without `sfec_ldctl_engine` (dispatch) | 5,950, 746 um2 | every net routed, clean | +627.2 / +61.7 ps | +911.6 / +4.8 ps | 0 | 44 min, 3.0 GB | `make pnr SFEC_TOP=sfec_ldctl SFEC_LANES=32 SFEC_CUT=sfec_ldctl_engine CORE_UTILIZATION=25` |
 | `sfec_dma_read`, whole (read engine of `sfec_dma`) | 48,169 and 32 macros after global placement | clock-tree synthesis, stopped by the hold repair | | | not routed | 25 min | `make pnr SFEC_TOP=sfec_dma_read` |
 | `sfec_ldcore`, 32 lanes | 49,272 and 30 macros, 14,052 um2 | global routing, earlier tree | +497 / +0.21 ps | | not routed | | `make pnr SFEC_TOP=sfec_ldcore SFEC_LANES=32` |
 
