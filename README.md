@@ -99,13 +99,12 @@ Tests and planted faults that fail today are listed with their reasons in
 `make test-top-dec-multi`; `make test` runs them all. `BUILD=<folder>` moves every
 build out of `build/`.
 
-`.ci/run` on a clean clone of this tree, under `taskset -c 2,3` with an empty home
-folder, took 61 minutes 32 seconds, with 175 targets passed and none failed. The
-targets took 102.8 processor-minutes after a build of every model of about 10
-minutes. A layout ran on four other cores of the 8-core machine for the first 45
-minutes, and a gate-level run on the remaining two for 8 minutes. This is over the
-60-minute limit and the 45 minutes aimed at (see Known issues). The requirements aim
-at half an hour.
+`.ci/run` on a clean clone of this tree, under `taskset -c 0,1` with an empty home
+folder, took 73 minutes 20 seconds, with 175 targets passed and none failed. The
+targets took 122.9 processor-minutes after about 17 minutes of builds, while
+layouts ran on the other cores of the 8-core machine for the whole run. This is over
+the 60-minute limit and the 45 minutes aimed at (see Known issues). The requirements
+aim at half an hour.
 
 Other targets, run by hand:
 
@@ -351,7 +350,7 @@ Yosys with a peak of at most 330 MB.
 
 Every other piece with parameters or a cut has been read and cut as above (the first
 step of `make synth`, with the same variables). Apart from those of `sfec_pscl`, no
-piece has yet been synthesized alone, and none has been laid out. The sub-module
+piece has been synthesized alone except as the first step of its layout. The sub-module
 figures of `sfec_tbcrc` and `sfec_penc` agree within 5% with those of their own runs
 (`make synth SFEC_TOP=sfec_tbcrc`, for example 40,872 cells for the TB table).
 
@@ -364,6 +363,7 @@ The layouts so far, from `make pnr-report` over their build folders:
 | `sfec_dma_write`, whole (write engine of `sfec_dma`) | 22,621, 2,593 um2 | every net routed, clean | +733.7 / +59.6 ps | +969.4 / +4.0 ps | 0 | 1 h 31 min, 7.0 GB | `make pnr SFEC_TOP=sfec_dma_write` |
 | `sfec_penc` without `sfec_penc_code` (job control, result writer) | 5,568, 554 um2 | every net routed, clean | +998.8 / +59.3 ps | +1,078.8 / +3.9 ps | 0 | 29 min, 2.1 GB | `make pnr SFEC_TOP=sfec_penc SFEC_CUT=sfec_penc_code` |
 | `sfec_ldctl` at 32 lanes without `sfec_ldctl_engine` (dispatch) | 5,950, 746 um2 | every net routed, clean | +627.2 / +61.7 ps | +911.6 / +4.8 ps | 0 | 44 min, 3.0 GB | `make pnr SFEC_TOP=sfec_ldctl SFEC_LANES=32 SFEC_CUT=sfec_ldctl_engine CORE_UTILIZATION=25` |
+| `sfec_pscl_llr_path` at 16 lanes and N up to 256 (lanes of one path, eight alike) | 13,625, 1,470 um2 | every net routed, clean | +381.7 / +60.1 ps | +1,241.2 / +4.4 ps | 0 | 53 min, 4.9 GB | `make pnr SFEC_TOP=sfec_pscl_llr_path SFEC_PARAMETERS="Lanes 16 MaxLog2N 8"` |
 | `sfec_dma_read`, whole (read engine of `sfec_dma`) | 48,169 and 32 macros after global placement | clock-tree synthesis, stopped by the hold repair | | | not routed | 25 min | `make pnr SFEC_TOP=sfec_dma_read` |
 | `sfec_ldcore`, 32 lanes | 49,272 and 30 macros, 14,052 um2 | global routing, earlier tree | +497 / +0.21 ps | | not routed | | `make pnr SFEC_TOP=sfec_ldcore SFEC_LANES=32` |
 
@@ -399,13 +399,21 @@ by a test, a probe or by reading the design.
   in `sfec_pscl`'s path ordering at +593 ps. Before the repair the worst slack is
   −219.5 ps, all of it at the read enables of the 90 path-memory tiles of `sfec_pscl`,
   driven by one gate.
-- Two units pass layout sign-off, `sfec_host` and `sfec_tbcrc_enc`. `sfec_ldcore` at
-  32 lanes reached global routing with setup and hold met and has not been
-  detail-routed. `sfec_dma`, `sfec_tbcrc`, `sfec_ldrr`, `sfec_harq`, `sfec_ldctl`,
-  `sfec_ldenc`, `sfec_pfront`, `sfec_penc` and `sfec_pscl` have not been laid out.
-  Their pieces are planned above, and only those of `sfec_pscl` have been
-  synthesized alone. Four planned pieces are 2% to 9% over the 40,000 cells that
-  route here.
+- Two units pass layout sign-off whole, `sfec_host` and `sfec_tbcrc_enc`. Of the
+  units laid out in pieces, four pieces are clean: the write engine of `sfec_dma`,
+  the dispatch of `sfec_ldctl`, the job control of `sfec_penc` and the lanes of one
+  path of `sfec_pscl`, which cover all eight. No unit laid out in pieces is complete.
+  The first attempt at the read engine of `sfec_dma` stopped in clock-tree synthesis,
+  because hold at the write-data pins of its read buffer could not be repaired
+  (−184.2 ps before repair, −24.0 ps against the macro margin when the flow's buffer
+  limit was reached). Its second attempt needs the buffer's inputs registered next
+  to the tiles, as in `sfec_ldcore`, and any other unit whose RAM tiles take their
+  write data from one set of flops may meet the same limit. `sfec_ldcore` at 32
+  lanes reached global routing with setup and hold met and has not been
+  detail-routed. The other pieces of `sfec_ldctl`, `sfec_penc` and `sfec_pscl`, and
+  every piece of `sfec_tbcrc`, `sfec_ldrr`, `sfec_harq`, `sfec_ldenc` and
+  `sfec_pfront`, have not been laid out. Four planned pieces are 2% to 9% over the
+  40,000 cells that route here.
 - The reduced configuration of `sfec_pscl` (16 processing elements per path, N up to
   256) still has about 240,000 cells, because the LLR memory, the partial sums and
   the path memory shrink little with the lane count, so it is split into eight
@@ -452,46 +460,41 @@ by a test, a probe or by reading the design.
   counted as missed, not excluded.
 - The BG2 R = 0.9 gap of +0.247 ± 0.018 dB (`make bler-precise`) meets the 0.25 dB
   target on the point estimate, but 0.25 dB lies within one standard deviation.
-- CI took 61 minutes 32 seconds on two cores, over the 60-minute limit and the 45
-  minutes aimed at, after three rounds of cuts, with a layout running on other cores
-  of the machine for most of the run. The third round brought the targets from 108 to
-  102.8 processor-minutes. Its cuts:
-  - Temporaries are no longer localized in the CI build of the top. M42's fault
-    changed the length of a split function, which moved the temporaries kept in the
-    model's class header, so its copy recompiled the whole top (486
-    processor-seconds). It now recompiles 10 files (74 in CI).
-  - M38's equivalence proof goes straight to k-induction on its accumulator
-    partition and groups the per-bit partitions (63 processor-seconds against 200).
-  - A make run reads the makefiles in 0.5 processor-seconds instead of 1.6, and the
-    top is built first.
-  - `make elab` drops a second `proc` after read_slang and fails on any process
-    left. It still took 387 processor-seconds, 223 of them in Yosys's `check` of the
-    flattened design, and a check per unit would miss loops that cross units.
-
-  The largest shares left are `make elab`, the throughput runs (66 to 181
-  processor-seconds each), the planted faults on the top (about 60 to 130 each, of
-  which about 40 are the copy's verilation) and M48 (181).
-
-  A fourth round has not been measured by `.ci/run` under the conditions above. Its
-  cuts:
-  - `make elab` cuts buffers and multiplexers wider than 64 bits into slices before
-    `check` (`dv/scripts/elab_split.v`), because `check` copies a cell's whole port
-    for each bit-level edge. The slices keep every bit's drivers, loads and edges. On
-    the saved design, `check` took 89 processor-seconds and the slicing 18, against
-    212 for `check` alone.
+- CI took 73 minutes 20 seconds on two cores (`.ci/run`, 122.9 processor-minutes of
+  targets), over the 60-minute limit. The run before took 61 minutes 32 seconds and
+  102.8 processor-minutes. Most targets took the same time in both (the median ratio
+  is 1.02), and the latest cuts show in `make elab` (320 processor-seconds against
+  387) and `test-top-throughput-z192` (55 against 107). The rise is in five planted
+  faults: M35 (508 processor-seconds against 64), M36 (421 against 128), M47 (206
+  against 74), M49 (140 against 64) and M50 (121 against 55). The lanes of each path
+  of `sfec_pscl` moved into a module of their own in this release, which changes the
+  top's generated C++ and may make these copies recompile more of it, but the cause
+  has not been found. M16, M17 and M21 on unit testbenches also took 45 to 52
+  seconds more each, which has not been examined. The cuts so far:
+  - Temporaries are not localized in the CI build of the top, so a fault that
+    changes the length of a split function no longer moves the temporaries kept in the
+    model's class header and recompiles the whole top (M42 took 486 processor-seconds
+    before, 67 now).
+  - M38's equivalence proof goes straight to k-induction on its accumulator partition
+    and groups the per-bit partitions (57 processor-seconds against 200).
+  - `make elab` drops a second `proc` after read_slang and fails on any process left.
+    It cuts buffers and multiplexers wider than 64 bits into slices before `check`
+    (`dv/scripts/elab_split.v`), because `check` copies a cell's whole port for each
+    bit-level edge, and the slices keep every bit's drivers, loads and edges. It took
+    320 processor-seconds against 387.
   - The image generators and the engine's case generator keep py3gpp's lifted base
     graphs and parity inverses for the process, and the images are the same byte for
-    byte. The 200-block retransmission image took 7 processor-seconds instead of 33,
-    the Z = 192 and Z = 96 images 5 and 4 instead of 26 and 14, and the engine's case
-    files 14 instead of 33, which each planted fault on `test-ldcore` pays again.
+    byte. The 200-block retransmission image takes 7 processor-seconds instead of 33,
+    and the engine's case files 14 instead of 33, which each planted fault on
+    `test-ldcore` pays again.
+  - A make run reads the makefiles in 0.5 processor-seconds instead of 1.6, and the
+    top is built first.
 
-  `make ci` on cores 0 and 1, with a cold compiler cache of its own, passed 175
-  targets in 101.9 processor-minutes after 16 minutes of builds, and took 80 minutes
-  in all. Other jobs shared those two cores for the whole run, so the times are not
-  comparable with the 61 minutes above. `make elab` took 316 processor-seconds (387
-  before) and `test-top-throughput-retx1` 129 (181). M48's fault reorders two members
-  of the list decoder model's class header, so its copy recompiles every file of that
-  model (158 processor-seconds).
+  The largest shares left are the five planted faults above, `make elab`, the
+  throughput runs (55 to 166 processor-seconds each), M48 (194, whose fault reorders
+  two members of the list decoder model's class header, so its copy recompiles every
+  file of that model) and the other planted faults on the top (about 60 to 70 each, of
+  which about 40 are the copy's verilation).
 - A combining job on another region, rung before a job that sets the HARQ sticky flag
   has completed, may combine or fail with HARQ_DEP (interface specification, HARQ).
 - The ports do not say which job a HARQ read serves (one AXI ID, and the
