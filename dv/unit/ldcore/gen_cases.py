@@ -2,6 +2,7 @@
 """Writes LDPC engine test blocks: py3gpp codewords with NumPy noise, as decoder inputs."""
 
 import argparse
+import pathlib
 import sys
 
 import numpy as np
@@ -9,38 +10,9 @@ from py3gpp.nrCRCEncode import nrCRCEncode
 from py3gpp.nrDLSCHInfo import getZarray
 from py3gpp.nrLDPCEncode import _encode, nrLDPCEncode
 
-# PY3GPP MATRIX CACHE
-# nrLDPCEncode loads, lifts and inverts the base graph again for every block. Each result
-# depends only on its arguments, so it is kept for the process, in py3gpp's own module,
-# where nrLDPCEncode looks it up.
-py3gpp_encoder = sys.modules["py3gpp.nrLDPCEncode"]
-py3gpp_functions = {name: getattr(py3gpp_encoder, name)
-                    for name in ("_load_basegraph", "_lift_basegraph", "_gen_submat")}
-matrix_cache = {}
-
-
-def cached(name, *arguments):
-    key = (name,) + tuple((a.shape, a.tobytes()) if isinstance(a, np.ndarray) else a for a in arguments)
-    if key not in matrix_cache:
-        matrix_cache[key] = py3gpp_functions[name](*arguments)
-    return matrix_cache[key]
-
-
-def _load_basegraph(i_ls, bgn):
-    return cached("_load_basegraph", i_ls, bgn).copy()
-
-
-def _lift_basegraph(bm, z):
-    return cached("_lift_basegraph", bm, z)
-
-
-def _gen_submat(bm, k_b, z, bgn):
-    return cached("_gen_submat", bm, k_b, z, bgn)
-
-
-py3gpp_encoder._load_basegraph = _load_basegraph
-py3gpp_encoder._lift_basegraph = _lift_basegraph
-py3gpp_encoder._gen_submat = _gen_submat
+# The image generators keep py3gpp's lifted matrices for the process
+sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[2] / "tests"))
+from ldpc_image import _gen_submat, _load_basegraph  # noqa: E402
 
 CRC_NAMES = {0: "24B", 1: "24A", 2: "16"}
 CRC_LENGTHS = {0: 24, 1: 24, 2: 16}

@@ -24,7 +24,7 @@ $(LDCORE_BUILD)/lanes%/Vsfec_ldcore_tb: $(LDCORE_RTL) $(LDCORE_DIR)/tb_ldcore.cp
 	  $(LDCORE_RTL) $(LDCORE_DIR)/tb_ldcore.cpp > $(dir $@)/build.log 2>&1 || \
 	  { tail -30 $(dir $@)/build.log; exit 1; }
 
-$(LDCORE_BUILD)/%.cases: $(LDCORE_DIR)/%.spec $(LDCORE_DIR)/gen_cases.py
+$(LDCORE_BUILD)/%.cases: $(LDCORE_DIR)/%.spec $(LDCORE_DIR)/gen_cases.py dv/tests/ldpc_image.py
 	@mkdir -p $(dir $@)
 	$(PYTHON) $(LDCORE_DIR)/gen_cases.py $< $@
 
