@@ -70,6 +70,42 @@ transfer names its client, so responses of one client return in request order.
      - (unused)
      - polar encode results
 
+Build sizes
+-----------
+
+``sfec_top`` takes its sizes as parameters. The block is shipped with the values
+below, and smaller builds are made for layout and gate-level runs only. A smaller
+build behaves exactly as the shipped one except in the three rules after the table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Shipped
+     - Allowed
+     - Meaning
+   * - ``Lanes``
+     - 384
+     - 32 to 384, a multiple of 32
+     - lanes of each LDPC engine
+   * - ``PsclLanes``
+     - 64
+     - 8, 16, 32 or 64
+     - processing elements per path of the list decoder
+   * - ``PsclMaxLog2N``
+     - 10
+     - 7 to 10, and at least log2(``PsclLanes``) + 2
+     - largest mother code of the list decoder, N = 2^``PsclMaxLog2N``
+
+- An LDPC decode job whose lifting size Z is above ``Lanes`` completes with
+  INVALID_PARAM (LDPC decode job, Descriptor checks).
+- A polar decode job whose mother code N is above 2^``PsclMaxLog2N`` completes with
+  INVALID_PARAM (Polar decode job, Segmentation and code construction).
+- A rate-1 node has at most min(64, ``PsclLanes``) positions (Successive-cancellation
+  list decoding).
+
+None of the three can occur in the shipped build.
+
 Reset
 -----
 
@@ -696,6 +732,7 @@ slot, when any of these holds:
 - ``harq_combine`` is set and ``harq_span`` exceeds Ncb;
 - ``harq_combine`` or ``harq_writeback`` is set and ``harq_addr`` is not 64-byte
   aligned.
+- Z is above the build's ``Lanes`` (Build sizes).
 
 Segmentation and rate matching
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -923,7 +960,8 @@ Segmentation and code construction
   E_r ≥ N, punctures when K_r/E_r ≤ 7/16, and shortens otherwise.
 
 A job completes with INVALID_PARAM, touching no memory but its completion slot, when
-A is below 12 or above 1,706, or when a segment has E_r < K_r + n_PC.
+A is below 12 or above 1,706, when a segment has E_r < K_r + n_PC, or when N is above
+2^``PsclMaxLog2N`` of the build (Build sizes).
 
 Rate recovery
 ~~~~~~~~~~~~~
@@ -959,8 +997,8 @@ is decoded as a single node when one of these holds, and is split into its two
 children otherwise:
 
 - rate-0: every position of the node is frozen (any size, including one);
-- rate-1: the node has 2 to 64 positions, every one an information bit, and the code
-  has no PC bits;
+- rate-1: the node has 2 to 64 positions (fewer in a smaller build, see Build sizes),
+  every one an information bit, and the code has no PC bits;
 - leaf: the node has one position (an information or PC bit).
 
 A code with PC bits therefore has no rate-1 nodes. A subtree that holds a PC bit is
