@@ -919,8 +919,9 @@ Descriptor checks
 ~~~~~~~~~~~~~~~~~
 
 An encode job completes with INVALID_PARAM, touching no memory but its completion
-slot, when any check of the decode job fails that does not involve ``max_iter`` or
-the HARQ fields.
+slot, when any check of the decode job fails that does not involve ``max_iter``, the
+HARQ fields or the build's ``Lanes``. The encoder takes every lifting size in every
+build.
 
 Outcome
 ~~~~~~~
