@@ -56,10 +56,12 @@ int sfec_shift(uint32_t bg, uint32_t z_set, uint32_t row, uint32_t column) {
   return status < 0 ? -2 : shift;
 }
 
-int sfec_plan(const uint8_t desc[64], sfec_plan_t* plan, sfec_block_t* blocks, uint32_t max_blocks, char* reason,
-              size_t reason_size) {
+int sfec_plan(const uint8_t desc[64], uint32_t lanes, sfec_plan_t* plan, sfec_block_t* blocks, uint32_t max_blocks,
+              char* reason, size_t reason_size) {
   return guarded([&] {
-    const sfec::JobPlan p = sfec::plan_decode(desc);
+    sfec::BuildSizes sizes;
+    sizes.lanes = lanes;
+    const sfec::JobPlan p = sfec::plan_decode(desc, sizes);
     sfec_plan_t out{};
     out.valid = p.valid;
     out.bg = p.bg;
@@ -162,6 +164,16 @@ sfec_model* sfec_model_create(void) { return new sfec_model; }
 
 void sfec_model_destroy(sfec_model* model) { delete model; }
 
+int sfec_model_set_sizes(sfec_model* model, uint32_t lanes, uint32_t pscl_lanes, uint32_t pscl_max_log2_n) {
+  sfec::BuildSizes sizes;
+  sizes.lanes = lanes;
+  sizes.pscl_lanes = pscl_lanes;
+  sizes.pscl_max_log2_n = pscl_max_log2_n;
+  if (!sizes.allowed()) return -1;
+  model->model.sizes = sizes;
+  return 0;
+}
+
 void sfec_mem_write(sfec_model* model, uint64_t addr, const uint8_t* data, size_t count) {
   model->model.memory.write(addr, data, count);
 }
@@ -183,7 +195,8 @@ int sfec_run_job(sfec_model* model, uint32_t ring, const uint8_t desc[64], uint1
       job_errors.payload_write = errors & 8;
       job_errors.writeback_incomplete = errors & 0x20;
       if (ring == sfec::RingPolarDecode) {
-        model->last_polar = sfec::run_polar_decode_job(desc, index, model->model.memory.reader(), job_errors);
+        model->last_polar =
+            sfec::run_polar_decode_job(desc, index, model->model.memory.reader(), job_errors, model->model.sizes);
         model->last = model->last_polar.job;
         model->model.apply(model->last);
       } else {
@@ -291,12 +304,17 @@ int sfec_polar_rate_recover_uci(uint32_t a, uint32_t k, uint32_t e, const int8_t
 }
 
 int sfec_polar_decode_many(uint32_t log2_n, const uint8_t* kind, const int8_t* lambda, uint32_t count,
-                           uint32_t crc11, uint8_t* bits, uint32_t* crc_ok, uint32_t* metric, uint32_t* crc_paths) {
+                           uint32_t crc11, uint32_t pscl_lanes, uint32_t pscl_max_log2_n, uint8_t* bits,
+                           uint32_t* crc_ok, uint32_t* metric, uint32_t* crc_paths) {
   return guarded([&] {
+    sfec::BuildSizes sizes;
+    sizes.pscl_lanes = pscl_lanes;
+    sizes.pscl_max_log2_n = pscl_max_log2_n;
     const size_t n = size_t{1} << log2_n;
     size_t offset = 0;
     for (uint32_t i = 0; i < count; ++i) {
-      const sfec::PolarDecodeResult r = sfec::polar_decode_scl(log2_n, kind, lambda + i * n, crc11 != 0);
+      const sfec::PolarDecodeResult r =
+          sfec::polar_decode_scl(log2_n, kind, lambda + i * n, crc11 != 0, nullptr, sizes);
       std::memcpy(bits + offset, r.bits.data(), r.bits.size());
       offset += r.bits.size();
       crc_ok[i] = r.crc_ok;

@@ -100,9 +100,9 @@ std::array<uint8_t, 64> completion_record(uint16_t cookie, Status status, uint16
 
 // LDPC DECODE JOB
 JobResult run_decode_job(const uint8_t desc[64], uint16_t index, const MemReader& memory, HarqState& harq,
-                         const JobErrors& errors) {
+                         const JobErrors& errors, const BuildSizes& sizes) {
   JobResult result;
-  result.plan = plan_decode(desc);
+  result.plan = plan_decode(desc, sizes);
   const JobPlan& p = result.plan;
   const DecodeDescriptor& d = p.desc;
 
@@ -214,9 +214,9 @@ void apply_decision(HarqState& harq, const JobResult& result) {
 JobResult Model::run_job(unsigned ring, const uint8_t desc[64], uint16_t index, const JobErrors& errors) {
   JobResult result;
   if (ring == RingLdpcDecode) {
-    result = run_decode_job(desc, index, memory.reader(), harq, errors);
+    result = run_decode_job(desc, index, memory.reader(), harq, errors, sizes);
   } else if (ring == RingPolarDecode) {
-    result = run_polar_decode_job(desc, index, memory.reader(), errors).job;
+    result = run_polar_decode_job(desc, index, memory.reader(), errors, sizes).job;
   } else if (ring == RingLdpcEncode) {
     result = run_ldpc_encode_job(desc, index, memory.reader(), errors);
   } else if (ring == RingPolarEncode) {

@@ -27,6 +27,16 @@ uint64_t ceil_div(uint64_t x, uint64_t y) { return (x + y - 1) / y; }
 
 }  // namespace
 
+// BUILD SIZES
+bool BuildSizes::allowed() const {
+  unsigned log2_lanes = 0;
+  while ((1u << log2_lanes) < pscl_lanes) ++log2_lanes;
+  const bool lanes_ok = lanes >= 32 && lanes <= kMaxZ && lanes % 32 == 0;
+  const bool pscl_lanes_ok = pscl_lanes == 8 || pscl_lanes == 16 || pscl_lanes == 32 || pscl_lanes == 64;
+  const bool log2_n_ok = pscl_max_log2_n >= 7 && pscl_max_log2_n <= 10 && pscl_max_log2_n >= log2_lanes + 2;
+  return lanes_ok && pscl_lanes_ok && log2_n_ok;
+}
+
 // DESCRIPTOR
 DecodeDescriptor DecodeDescriptor::unpack(const uint8_t raw[64]) {
   DecodeDescriptor d;
@@ -72,9 +82,11 @@ std::array<uint8_t, 64> DecodeDescriptor::pack() const {
 }
 
 // PLANNER
-JobPlan plan_decode(const uint8_t raw[64]) { return plan_decode(DecodeDescriptor::unpack(raw)); }
+JobPlan plan_decode(const uint8_t raw[64], const BuildSizes& sizes) {
+  return plan_decode(DecodeDescriptor::unpack(raw), sizes);
+}
 
-JobPlan plan_decode(const DecodeDescriptor& d) {
+JobPlan plan_decode(const DecodeDescriptor& d, const BuildSizes& sizes) {
   JobPlan p;
   p.desc = d;
   auto fail = [&p](const char* reason) {
@@ -186,6 +198,8 @@ JobPlan plan_decode(const DecodeDescriptor& d) {
   const int64_t max_rows = p.bg ? 42 : 46;
   p.rows = static_cast<uint32_t>(std::clamp<int64_t>(rows, 4, max_rows));
 
+  // Engine width of the build
+  if (p.z > sizes.lanes) return fail("lanes");
   p.valid = true;
   return p;
 }

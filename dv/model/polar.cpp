@@ -245,7 +245,6 @@ constexpr int kTreeMax = 127;
 constexpr int kMetricSum = 4095;
 constexpr int kMetricMax = 1023;
 constexpr unsigned kList = 8;
-constexpr unsigned kRateOneMax = 64;
 constexpr unsigned kRateOneSteps = 7;
 
 int sat_tree(int x) { return std::max(-kTreeMax, std::min(kTreeMax, x)); }
@@ -282,9 +281,10 @@ struct Candidate {
 
 class ListDecoder {
  public:
-  ListDecoder(unsigned log2_n, const uint8_t* kind, const int8_t* lambda, bool crc11, PolarTrace* trace)
+  ListDecoder(unsigned log2_n, const uint8_t* kind, const int8_t* lambda, bool crc11, unsigned rate_one_max,
+              PolarTrace* trace)
       : log2_n_(log2_n), n_(1u << log2_n), kind_(kind, kind + n_), lambda_(lambda, lambda + n_), crc11_(crc11),
-        trace_(trace) {
+        rate_one_max_(rate_one_max), trace_(trace) {
     has_pc_ = std::any_of(kind_.begin(), kind_.end(), [](uint8_t k) { return k == uint8_t(PolarKind::Pc); });
     Path root;
     root.alpha.assign(n_, 0);
@@ -347,7 +347,7 @@ class ListDecoder {
     }
     if (all_frozen) return NodeType::RateZero;
     if (size == 1) return NodeType::Leaf;
-    if (all_info && !has_pc_ && size <= kRateOneMax) return NodeType::RateOne;
+    if (all_info && !has_pc_ && size <= rate_one_max_) return NodeType::RateOne;
     return NodeType::Split;
   }
 
@@ -530,6 +530,7 @@ class ListDecoder {
   std::vector<uint8_t> kind_;
   std::vector<int16_t> lambda_;
   bool crc11_;
+  unsigned rate_one_max_;
   bool has_pc_ = false;
   PolarTrace* trace_;
   std::vector<Path> paths_;
@@ -538,9 +539,10 @@ class ListDecoder {
 }  // namespace
 
 PolarDecodeResult polar_decode_scl(unsigned log2_n, const uint8_t* kind, const int8_t* lambda, bool crc11,
-                                   PolarTrace* trace) {
-  if (log2_n < 1 || log2_n > 10) throw std::runtime_error("sfec model: polar log2 N out of range");
-  ListDecoder decoder(log2_n, kind, lambda, crc11, trace);
+                                   PolarTrace* trace, const BuildSizes& sizes) {
+  if (!sizes.allowed()) throw std::runtime_error("sfec model: build sizes outside the allowed ones");
+  if (log2_n < 1 || log2_n > sizes.pscl_max_log2_n) throw std::runtime_error("sfec model: polar log2 N out of range");
+  ListDecoder decoder(log2_n, kind, lambda, crc11, sizes.rate_one_max(), trace);
   return decoder.run();
 }
 

@@ -42,7 +42,7 @@ std::array<uint8_t, 64> PolarDecodeDescriptor::pack() const {
 }
 
 // SEGMENTATION AND CHECKS
-PolarPlan plan_polar_decode(const uint8_t raw[64]) {
+PolarPlan plan_polar_decode(const uint8_t raw[64], const BuildSizes& sizes) {
   PolarPlan p;
   p.desc = PolarDecodeDescriptor::unpack(raw);
   p.a = p.desc.payload_bits;
@@ -62,15 +62,19 @@ PolarPlan plan_polar_decode(const uint8_t raw[64]) {
     return p;
   }
   p.code = polar_construct_uci(p.a, p.k, p.e);
+  if (p.code.n > sizes.pscl_max_n()) {
+    p.reason = "N above the build's largest mother code";
+    return p;
+  }
   p.valid = true;
   return p;
 }
 
 // POLAR DECODE JOB
 PolarJobResult run_polar_decode_job(const uint8_t desc[64], uint16_t index, const MemReader& memory,
-                                    const JobErrors& errors) {
+                                    const JobErrors& errors, const BuildSizes& sizes) {
   PolarJobResult out;
-  out.plan = plan_polar_decode(desc);
+  out.plan = plan_polar_decode(desc, sizes);
   const PolarPlan& p = out.plan;
   JobResult& result = out.job;
 
@@ -88,7 +92,8 @@ PolarJobResult run_polar_decode_job(const uint8_t desc[64], uint16_t index, cons
   for (uint32_t r = 0; r < p.c; ++r) {
     memory(p.desc.llr_addr + uint64_t{r} * p.e, reinterpret_cast<uint8_t*>(llrs.data()), p.e);
     out.inputs.push_back(polar_rate_recover(p.code, llrs.data()));
-    out.segments.push_back(polar_decode_scl(p.code.log2_n, kind.data(), out.inputs.back().data(), p.l == 11));
+    out.segments.push_back(
+        polar_decode_scl(p.code.log2_n, kind.data(), out.inputs.back().data(), p.l == 11, nullptr, sizes));
     const PolarDecodeResult& segment = out.segments.back();
     joined.insert(joined.end(), segment.bits.begin(), segment.bits.begin() + p.a_prime / p.c);
     crc_ok = crc_ok && segment.crc_ok;

@@ -41,6 +41,19 @@ CrcKind crc_kind(CrcSel sel);
 // has remainder zero.
 uint32_t crc_remainder(const uint8_t* bits, size_t count, CrcKind kind, uint32_t init = 0);
 
+// BUILD SIZES
+// Parameters of sfec_top. A smaller build differs from the shipped one only in the largest Z
+// of a decode job, the largest polar mother code and the largest rate-1 node.
+struct BuildSizes {
+  unsigned lanes = 384;
+  unsigned pscl_lanes = 64;
+  unsigned pscl_max_log2_n = 10;
+
+  bool allowed() const;
+  unsigned rate_one_max() const { return pscl_lanes < 64 ? pscl_lanes : 64; }
+  uint32_t pscl_max_n() const { return uint32_t{1} << pscl_max_log2_n; }
+};
+
 // LIFTING SIZES AND BASE GRAPHS
 constexpr unsigned kNumLiftingSets = 8;
 constexpr unsigned kMaxZ = 384;
@@ -156,8 +169,8 @@ struct JobPlan {
   uint32_t filler_end() const { return k - 2 * z; }
 };
 
-JobPlan plan_decode(const DecodeDescriptor& desc);
-JobPlan plan_decode(const uint8_t raw[64]);
+JobPlan plan_decode(const DecodeDescriptor& desc, const BuildSizes& sizes = {});
+JobPlan plan_decode(const uint8_t raw[64], const BuildSizes& sizes = {});
 
 // RATE RECOVERY AND HARQ
 // Sums of block r's clamped LLRs over its circular buffer, positions 0 .. Ncb-1, in the
@@ -264,7 +277,7 @@ struct PolarTrace {
 
 // kind holds a PolarKind per position, lambda the 6-bit decoder inputs
 PolarDecodeResult polar_decode_scl(unsigned log2_n, const uint8_t* kind, const int8_t* lambda, bool crc11,
-                                   PolarTrace* trace = nullptr);
+                                   PolarTrace* trace = nullptr, const BuildSizes& sizes = {});
 
 // RING 2 DESCRIPTOR AND PLAN
 struct PolarDecodeDescriptor {
@@ -292,7 +305,7 @@ struct PolarPlan {
   PolarCode code;    // the same for both segments
 };
 
-PolarPlan plan_polar_decode(const uint8_t raw[64]);
+PolarPlan plan_polar_decode(const uint8_t raw[64], const BuildSizes& sizes = {});
 
 // HARQ POISON TABLE
 struct Region {
@@ -367,7 +380,7 @@ std::array<uint8_t, 64> completion_record(uint16_t cookie, Status status, uint16
                                           const uint32_t* result_words /* 8 words or null */);
 
 JobResult run_decode_job(const uint8_t desc[64], uint16_t index, const MemReader& memory,
-                         HarqState& harq, const JobErrors& errors = {});
+                         HarqState& harq, const JobErrors& errors = {}, const BuildSizes& sizes = {});
 
 // The job's poison decision alone, for a caller that takes the combining check against one
 // table and applies the decision to another (HARQ_CTRL[0] written while the job is in flight)
@@ -382,7 +395,7 @@ struct PolarJobResult {
 };
 
 PolarJobResult run_polar_decode_job(const uint8_t desc[64], uint16_t index, const MemReader& memory,
-                                    const JobErrors& errors = {});
+                                    const JobErrors& errors = {}, const BuildSizes& sizes = {});
 
 // RING 1, LDPC ENCODE
 // Of the errors, llr_read stands for the payload read and payload_write for the coded-bit write.
@@ -435,6 +448,7 @@ class Model {
  public:
   SparseMemory memory;
   HarqState harq;
+  BuildSizes sizes;
 
   // Runs one fetched descriptor and applies its writes to memory
   JobResult run_job(unsigned ring, const uint8_t desc[64], uint16_t index, const JobErrors& errors = {});
@@ -481,8 +495,8 @@ uint32_t sfec_crc(const uint8_t* bits, size_t count, uint32_t kind, uint32_t ini
 uint32_t sfec_choose_base_graph(uint32_t tbs, double rate);
 int sfec_shift(uint32_t bg, uint32_t z_set, uint32_t row, uint32_t column);  // -1 when empty
 
-// plan: blocks may be null; at most max_blocks are filled
-int sfec_plan(const uint8_t desc[64], sfec_plan_t* plan, sfec_block_t* blocks, uint32_t max_blocks,
+// plan: blocks may be null; at most max_blocks are filled. lanes is the build's Lanes.
+int sfec_plan(const uint8_t desc[64], uint32_t lanes, sfec_plan_t* plan, sfec_block_t* blocks, uint32_t max_blocks,
               char* reason, size_t reason_size);
 int sfec_accumulate_block(const uint8_t desc[64], uint32_t r, const int8_t* llrs, int8_t* sums);
 int sfec_rate_recover_block(const uint8_t desc[64], uint32_t r, const int8_t* llrs, const int8_t* stored,
@@ -498,6 +512,8 @@ int sfec_decode_many(const int8_t* input, uint32_t count, uint32_t bg, uint32_t 
 
 sfec_model* sfec_model_create(void);
 void sfec_model_destroy(sfec_model* model);
+// Build sizes of the model's jobs; fails on sizes the specification does not allow
+int sfec_model_set_sizes(sfec_model* model, uint32_t lanes, uint32_t pscl_lanes, uint32_t pscl_max_log2_n);
 void sfec_mem_write(sfec_model* model, uint64_t addr, const uint8_t* data, size_t count);
 void sfec_mem_read(const sfec_model* model, uint64_t addr, uint8_t* data, size_t count);
 // errors: bit 0 LLR read, 1 HARQ read, 2 HARQ write, 3 payload write, 4 descriptor fetch,
@@ -521,9 +537,11 @@ int sfec_polar_construct_uci(uint32_t a, uint32_t k, uint32_t e, uint8_t* kind, 
 // UCI segment of A payload bits: K bits c (payload and CRC) to N codeword bits and E channel bits
 int sfec_polar_encode_uci(uint32_t a, uint32_t k, uint32_t e, const uint8_t* c, uint8_t* codeword, uint8_t* channel);
 int sfec_polar_rate_recover_uci(uint32_t a, uint32_t k, uint32_t e, const int8_t* llrs, int8_t* lambda);
-// count codewords of one code; lambda, bits (K each) and the summaries laid out one after another
+// count codewords of one code; lambda, bits (K each) and the summaries laid out one after another.
+// pscl_lanes and pscl_max_log2_n are the build's sizes.
 int sfec_polar_decode_many(uint32_t log2_n, const uint8_t* kind, const int8_t* lambda, uint32_t count,
-                           uint32_t crc11, uint8_t* bits, uint32_t* crc_ok, uint32_t* metric, uint32_t* crc_paths);
+                           uint32_t crc11, uint32_t pscl_lanes, uint32_t pscl_max_log2_n, uint8_t* bits,
+                           uint32_t* crc_ok, uint32_t* metric, uint32_t* crc_paths);
 // Last job's segment s: decoder input (N values) and chosen path
 int sfec_polar_job_segment(const sfec_model* model, uint32_t s, int8_t* lambda, uint8_t* bits, uint32_t* metric,
                            uint32_t* crc_paths, uint32_t* crc_ok);

@@ -1,6 +1,7 @@
 import ctypes
 import os
 import struct
+from collections import namedtuple
 
 import numpy as np
 
@@ -8,6 +9,10 @@ CRC_KINDS = {"6": 0, "11": 1, "16": 2, "24A": 3, "24B": 4, "24C": 5}
 CRC_SEL_CB24B, CRC_SEL_TB24A, CRC_SEL_TB16 = 0, 1, 2
 
 STATUS_NAMES = ["OK", "CRC_FAIL", "INVALID_PARAM", "AXI_ERROR", "FETCH_ERROR", "HARQ_DEP", "UNSUPPORTED"]
+
+# Parameters of sfec_top, as shipped unless a smaller build is modelled
+BuildSizes = namedtuple("BuildSizes", "lanes pscl_lanes pscl_max_log2_n")
+SHIPPED = BuildSizes(lanes=384, pscl_lanes=64, pscl_max_log2_n=10)
 
 ERROR_LLR_READ, ERROR_HARQ_READ, ERROR_HARQ_WRITE, ERROR_PAYLOAD_WRITE, ERROR_FETCH = 1, 2, 4, 8, 16
 WRITEBACK_INCOMPLETE = 32
@@ -52,13 +57,15 @@ _lib.sfec_lifting_set.argtypes = [_u32]
 _lib.sfec_choose_base_graph.argtypes = [_u32, ctypes.c_double]
 _lib.sfec_choose_base_graph.restype = _u32
 _lib.sfec_shift.argtypes = [_u32, _u32, _u32, _u32]
-_lib.sfec_plan.argtypes = [ctypes.c_char_p, ctypes.POINTER(Plan), ctypes.POINTER(Block), _u32, ctypes.c_char_p, _sz]
+_lib.sfec_plan.argtypes = [ctypes.c_char_p, _u32, ctypes.POINTER(Plan), ctypes.POINTER(Block), _u32, ctypes.c_char_p,
+                           _sz]
 _lib.sfec_accumulate_block.argtypes = [ctypes.c_char_p, _u32, _i8p, _i8p]
 _lib.sfec_rate_recover_block.argtypes = [ctypes.c_char_p, _u32, _i8p, ctypes.c_void_p, _i8p]
 _lib.sfec_harq_image.argtypes = [ctypes.c_char_p, _i8p, _u8p, _sz]
 _lib.sfec_decode_many.argtypes = [_i8p, _u32] + [_u32] * 8 + [_u8p, _u32p, _u32p]
 _lib.sfec_model_create.restype = ctypes.c_void_p
 _lib.sfec_model_destroy.argtypes = [ctypes.c_void_p]
+_lib.sfec_model_set_sizes.argtypes = [ctypes.c_void_p, _u32, _u32, _u32]
 _lib.sfec_mem_write.argtypes = [ctypes.c_void_p, _u64, ctypes.c_char_p, _sz]
 _lib.sfec_mem_read.argtypes = [ctypes.c_void_p, _u64, _u8p, _sz]
 _lib.sfec_run_job.argtypes = [ctypes.c_void_p, _u32, ctypes.c_char_p, ctypes.c_uint16, _u32, _u8p,
@@ -127,11 +134,11 @@ def choose_base_graph(tbs, rate):
 
 
 # PLANNER, RATE RECOVERY, HARQ
-def plan(desc):
+def plan(desc, sizes=SHIPPED):
     p = Plan()
     blocks = (Block * 152)()
     reason = ctypes.create_string_buffer(64)
-    _check(_lib.sfec_plan(desc, ctypes.byref(p), blocks, 152, reason, 64), "plan")
+    _check(_lib.sfec_plan(desc, sizes.lanes, ctypes.byref(p), blocks, 152, reason, 64), "plan")
     result = {name: getattr(p, name) for name, _ in Plan._fields_}
     result["reason"] = reason.value.decode()
     result["blocks"] = [{name: getattr(blocks[r], name) for name, _ in Block._fields_}
@@ -186,8 +193,10 @@ def decode(inputs, bg, z, rows, max_iter, early_term=False, crc_sel=CRC_SEL_CB24
 
 # JOB-LEVEL MODEL
 class Model:
-    def __init__(self):
+    def __init__(self, sizes=SHIPPED):
         self._handle = _lib.sfec_model_create()
+        _check(_lib.sfec_model_set_sizes(self._handle, *sizes), f"build sizes {tuple(sizes)}")
+        self.sizes = sizes
 
     def __del__(self):
         if getattr(self, "_handle", None):
@@ -254,7 +263,7 @@ _lib.sfec_polar_construct.argtypes = [_u32] * 5 + [_u8p, ctypes.POINTER(_u32)]
 _lib.sfec_polar_construct_uci.argtypes = [_u32] * 3 + [_u8p, ctypes.POINTER(_u32)]
 _lib.sfec_polar_encode_uci.argtypes = [_u32] * 3 + [_u8p, _u8p, _u8p]
 _lib.sfec_polar_rate_recover_uci.argtypes = [_u32] * 3 + [_i8p, _i8p]
-_lib.sfec_polar_decode_many.argtypes = [_u32, _u8p, _i8p, _u32, _u32, _u8p, _u32p, _u32p, _u32p]
+_lib.sfec_polar_decode_many.argtypes = [_u32, _u8p, _i8p, _u32, _u32, _u32, _u32, _u8p, _u32p, _u32p, _u32p]
 _lib.sfec_polar_job_segment.argtypes = [ctypes.c_void_p, _u32, _i8p, _u8p, ctypes.POINTER(_u32),
                                         ctypes.POINTER(_u32), ctypes.POINTER(_u32)]
 
@@ -319,7 +328,7 @@ def polar_rate_recover_uci(a, k, e, llrs):
     return out[:1 << log2_n].copy()
 
 
-def polar_decode(kind, lambdas, crc11):
+def polar_decode(kind, lambdas, crc11, sizes=SHIPPED):
     """lambdas: one input or a (count, N) array; returns (bits, crc_ok, metric, crc_paths)"""
     kind = np.ascontiguousarray(kind, np.uint8)
     lambdas = np.ascontiguousarray(np.atleast_2d(lambdas), np.int8)
@@ -329,8 +338,8 @@ def polar_decode(kind, lambdas, crc11):
     k = int(np.sum(kind == POLAR_INFO))
     bits = np.zeros((count, k), np.uint8)
     crc_ok, metric, crc_paths = (np.zeros(count, np.uint32) for _ in range(3))
-    _check(_lib.sfec_polar_decode_many(log2_n, kind, lambdas, count, int(crc11), bits, crc_ok, metric, crc_paths),
-           "polar_decode")
+    _check(_lib.sfec_polar_decode_many(log2_n, kind, lambdas, count, int(crc11), sizes.pscl_lanes,
+                                       sizes.pscl_max_log2_n, bits, crc_ok, metric, crc_paths), "polar_decode")
     return bits, crc_ok, metric, crc_paths
 
 

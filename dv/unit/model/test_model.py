@@ -132,6 +132,40 @@ def test_descriptor_checks():
     check(status(tbs=24, max_iter=20, g=(1 << 24) - 16, qm=4, layers=4), "coded_bits 2^24-16 legal")
 
 
+def test_build_lanes():
+    """Z above the build's Lanes fails a decode job and nothing else"""
+    def plan(tbs, bg, lanes):
+        return model.plan(model.decode_descriptor(tbs, bg, 2, 1, 0, 3 * tbs), model.BuildSizes(lanes, 64, 10))
+
+    for tbs, bg, z in ((504, 1, 72), (8000, 0, 384), (256, 0, 13), (1000, 1, 104)):
+        check(plan(tbs, bg, 384)["z"] == z, f"TBS {tbs} BG{bg + 1} takes Z = {z}")
+        for lanes in range(32, 385, 32):
+            p = plan(tbs, bg, lanes)
+            if z > lanes:
+                check(not p["valid"] and p["reason"] == "lanes", f"Z = {z} fails at {lanes} lanes ({p['reason']})")
+            else:
+                check(p["valid"], f"Z = {z} is valid at {lanes} lanes")
+
+    for sizes in ((0, 64, 10), (48, 64, 10), (416, 64, 10), (400, 64, 10)):
+        try:
+            model.Model(model.BuildSizes(*sizes))
+            check(False, f"build sizes {sizes} accepted")
+        except RuntimeError:
+            pass
+
+    # The job touches nothing, and encode jobs of the same Z are unchanged
+    sim = model.Model(model.BuildSizes(32, 16, 8))
+    sim.write(0x1000, bytes([20]) * 1512)
+    desc = model.decode_descriptor(504, 1, 2, 1, 0, 1512, llr_addr=0x1000, out_addr=0x9000, cookie=0x72)
+    result = sim.run_job(desc, index=9)
+    check(result["status"] == 2 and result["words"][0] == 0x20072 and result["words"][1] == 9 and
+          not any(result["words"][2:]) and not result["writes"] and not result["blocks"],
+          "decode job with Z = 72 at 32 lanes: INVALID_PARAM touching nothing")
+    sim.write(0x5000, bytes(63))
+    result = sim.run_job(model.encode_descriptor(504, 1, 2, 1, 0, 1512, in_addr=0x5000, out_addr=0xA000), ring=1)
+    check(result["status"] == 0 and result["writes"], "encode job with Z = 72 at 32 lanes")
+
+
 def test_plan_fields(rng):
     for _ in range(300):
         bg = int(rng.integers(0, 2))
@@ -644,7 +678,7 @@ def main():
     start = time.time()
     rng = np.random.default_rng(2024)
     print(f"base graphs from {model.base_graph_folder()}")
-    for test in (test_tables, test_crc, test_planner, test_descriptor_checks, test_plan_fields,
+    for test in (test_tables, test_crc, test_planner, test_descriptor_checks, test_build_lanes, test_plan_fields,
                  test_repetition_order, test_chain, test_harq_retransmissions, test_harq_low_snr,
                  test_decoder_against_spec, test_decoder_properties, test_job_semantics):
         t0 = time.time()

@@ -23,7 +23,7 @@ def check(condition, message):
 
 
 # TRANSCRIPTION OF THE LIST DECODER RULES OF THE INTERFACE SPECIFICATION
-def scl_reference(kind, lam, crc_len):
+def scl_reference(kind, lam, crc_len, rate_one_max=64):
     n = len(kind)
     has_pc = model.POLAR_PC in kind
     sat = lambda x: max(-127, min(127, x))  # noqa: E731
@@ -78,7 +78,7 @@ def scl_reference(kind, lam, crc_len):
             paths = rank(cands)
             renormalize()
             return
-        if not has_pc and size <= 64 and all(x == model.POLAR_INFO for x in kinds):
+        if not has_pc and size <= rate_one_max and all(x == model.POLAR_INFO for x in kinds):
             for p, a in zip(paths, alphas):
                 p["beta"] = [1 if x < 0 else 0 for x in a]
                 p["order"] = sorted(range(size), key=lambda i: (abs(a[i]), i))
@@ -298,6 +298,74 @@ def check_list_decoder(rng):
           f"{metrics} nonzero final metrics")
 
 
+def check_reduced_sizes(rng):
+    """Rate-1 nodes of at most min(64, PsclLanes) positions, and no N above 2^PsclMaxLog2N"""
+    def against_transcription(kind, lam, sizes, what):
+        bits, crc_ok, metric, crc_paths = model.polar_decode(kind, lam, True, sizes)
+        want = scl_reference(list(kind), [int(x) for x in lam], 11, min(64, sizes.pscl_lanes))
+        got = (bits[0], bool(crc_ok[0]), int(metric[0]), int(crc_paths[0]))
+        check(np.array_equal(got[0], want[0]) and got[1:] == want[1:],
+              f"list decoder at {sizes.pscl_lanes} lanes, {what}: model {got[1:]}, transcription {want[1:]}")
+
+    count = 0
+    for sizes in (model.BuildSizes(384, 16, 8), model.BuildSizes(384, 8, 7)):
+        for a, e, snr in ((80, 128, 0.0), (120, 256, 2.0), (60, 128, -1.0), (200, 256, 3.0)):
+            kind, _ = model.polar_construct_uci(a, a + 11, e)
+            if len(kind) > 1 << sizes.pscl_max_log2_n:
+                continue
+            c = crc_attach(rng.integers(0, 2, a), 11)
+            _, channel = model.polar_encode_uci(a, a + 11, e, c)
+            against_transcription(kind, model.polar_rate_recover_uci(a, a + 11, e, noisy(rng, channel, snr)), sizes,
+                                  f"A={a} E={e}")
+            count += 1
+
+    # The shorter rate-1 nodes change the chosen path of a few random inputs in a hundred
+    differ = 0
+    sizes = model.BuildSizes(384, 16, 8)
+    for a, e in ((203, 220), (122, 143)):
+        kind, _ = model.polar_construct_uci(a, a + 11, e)
+        lams = rng.integers(-20, 21, (200, len(kind))).astype(np.int8)
+        reduced = model.polar_decode(kind, lams, True, sizes)
+        shipped = model.polar_decode(kind, lams, True)
+        changed = [i for i in range(len(lams)) if not (np.array_equal(reduced[0][i], shipped[0][i]) and
+                                                      reduced[2][i] == shipped[2][i] and reduced[3][i] == shipped[3][i])]
+        for i in changed[:2]:
+            against_transcription(kind, lams[i], sizes, f"A={a} E={e} random input {i}")
+            count += 1
+        differ += len(changed)
+    check(differ > 0, "the rate-1 limit changes some decode")
+
+    kind, _ = model.polar_construct_uci(40, 51, 400)
+    try:
+        model.polar_decode(kind, np.zeros(len(kind), np.int8), True, model.BuildSizes(384, 16, 8))
+        check(False, f"N = {len(kind)} decoded by a build of N up to 256")
+    except RuntimeError:
+        pass
+
+    for sizes in ((384, 64, 11), (384, 64, 6), (384, 64, 7), (384, 24, 10), (384, 128, 10), (384, 32, 6)):
+        try:
+            model.Model(model.BuildSizes(*sizes))
+            check(False, f"build sizes {sizes} accepted")
+        except RuntimeError:
+            pass
+    for sizes in ((384, 8, 7), (384, 32, 7), (384, 64, 8)):
+        model.Model(model.BuildSizes(*sizes))
+
+    m = model.Model(model.BuildSizes(32, 16, 8))
+    for a, e, log2_n in ((40, 400, 9), (300, 1000, 10), (40, 250, 8)):
+        desc = model.polar_descriptor(a, e, llr_addr=0x1000, out_addr=0x9000, cookie=0x77)
+        m.write(0x1000, bytes(e))
+        result = m.run_job(desc, index=5, ring=2)
+        check(len(model.polar_construct_uci(a, a + 11, e)[0]) == 1 << log2_n, f"job A={a} E={e}: N is 2^{log2_n}")
+        if log2_n > 8:
+            check(result["status"] == 2 and not any(result["words"][2:]) and not result["writes"],
+                  f"job A={a} E={e} at N up to 256: INVALID_PARAM touching nothing")
+        else:
+            check(result["status"] in (0, 1) and result["writes"], f"job A={a} E={e} at N up to 256 decodes")
+    print(f"reduced sizes: {count} codewords against the transcription, {differ} of 400 random inputs decode "
+          "otherwise than in the shipped build; N limit and allowed sizes checked")
+
+
 def check_job():
     m = model.Model()
     rng = np.random.default_rng(77)
@@ -342,6 +410,7 @@ def main():
     check_rate_recovery(rng)
     check_noiseless(rng)
     check_list_decoder(rng)
+    check_reduced_sizes(rng)
     check_job()
     if FAILURES:
         print(f"{len(FAILURES)} polar model checks failed")
