@@ -10,6 +10,8 @@ GATE_CELLS    = $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc
                 INVBUF_RVT_TT_201020.v OA_RVT_TT_201020.v SIMPLE_RVT_TT_201020.v SEQ_RVT_TT_220101.v)
 GATE_MACROS   = $(shell $(FLIST) rtl/common/common_sim.f)
 GATE_JOBS    ?= 2
+# The harness gives the reference model the sizes that sized the build
+GATE_SIZE_ARGS = +lanes=$(SFEC_LANES) +pscl_lanes=$(SFEC_PSCL_LANES) +pscl_max_log2n=$(SFEC_PSCL_LOG2N)
 
 .PHONY: gate-test gate-reset gate-rtl
 
@@ -31,7 +33,8 @@ $(GATE_RTL_BIN): $(SIM_FILES) $(TOPTB_DEPS) $(SFEC_MODEL_LIB)
 gate-rtl: $(GATE_RTL_BIN)
 	@mkdir -p $(GATE_RTL_DIR)/cases
 	$(PYTHON) dv/tests/encode_image.py $(GATE_CASE) $(GATE_RTL_DIR)/cases
-	$(GATE_RTL_BIN) +test=gate +cases=$(GATE_RTL_DIR)/cases +seed=401 +verilator+rand+reset+2 +verilator+seed+401
+	$(GATE_RTL_BIN) +test=gate +cases=$(GATE_RTL_DIR)/cases +seed=401 $(GATE_SIZE_ARGS) +verilator+rand+reset+2 \
+	  +verilator+seed+401
 
 # HARNESS ON THE NETLIST
 # The netlist holds no checkers, so the harness and the reference model do all the checking.
@@ -92,7 +95,8 @@ $(GATE_BIN): $(GATE_DIR)/cells.v $(GATE_DIR)/blocks.vlt $(GATE_MACROS) $(TOPTB_D
 gate-test: $(GATE_BIN)
 	@mkdir -p $(GATE_DIR)/cases
 	$(PYTHON) dv/tests/encode_image.py $(GATE_CASE) $(GATE_DIR)/cases
-	$(GATE_BIN) +test=gate +cases=$(GATE_DIR)/cases +seed=401 +verilator+rand+reset+2 +verilator+seed+401
+	$(GATE_BIN) +test=gate +cases=$(GATE_DIR)/cases +seed=401 $(GATE_SIZE_ARGS) +verilator+rand+reset+2 \
+	  +verilator+seed+401
 
 # RESET FROM X
 # Icarus keeps every flop and RAM word at X until the design sets it. Its elaboration needs

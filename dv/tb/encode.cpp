@@ -543,7 +543,9 @@ void test_dr1_all_rings(Env& env) {
   env.finish();
 }
 
-// One short job on every ring, for the synthesized netlist, where every cycle is costly
+// One short job on every ring, for the synthesized netlist, where every cycle is costly. On a
+// smaller build every size below the shipped one must change the model's result of some job of
+// the case, so that a harness told other sizes than the build's fails.
 void test_gate(Env& env) {
   start(env);
   for (auto* ids : {&env.monitor.read_ids, &env.monitor.write_ids})
@@ -557,6 +559,36 @@ void test_gate(Env& env) {
   }
   if (std::find(per_ring.begin(), per_ring.end(), 0) != per_ring.end())
     env.sim.fail("the case leaves a ring without a job");
+
+  // Jobs that the build's sizes change
+  const sfec::BuildSizes shipped;
+  sfec::MemReader reader = [&env](uint64_t address, uint8_t* data, size_t count) {
+    env.shadow.read_block(address, count, data);
+  };
+  std::string lanes_job, code_job, rate_one_job;
+  for (Job* job : list) {
+    auto raw = desc_bytes(job->desc);
+    if (job->ring == 0 && sfec::plan_decode(raw.data(), env.sizes).reason == "lanes") lanes_job = job->name;
+    if (!job->polar) continue;
+    if (!sfec::plan_polar_decode(raw.data(), env.sizes).valid) {
+      if (sfec::plan_polar_decode(raw.data()).valid) code_job = job->name;
+      continue;
+    }
+    sfec::JobResult here = sfec::run_polar_decode_job(raw.data(), 0, reader, {}, env.sizes).job;
+    sfec::JobResult there = sfec::run_polar_decode_job(raw.data(), 0, reader, {}, shipped).job;
+    if (here.record != there.record || here.writes.at(0).data != there.writes.at(0).data) rate_one_job = job->name;
+  }
+  if (env.sizes.lanes < shipped.lanes && lanes_job.empty())
+    env.sim.fail("the case holds no decode job whose Z is above the build's %u lanes", env.sizes.lanes);
+  if (env.sizes.pscl_max_log2_n < shipped.pscl_max_log2_n && code_job.empty())
+    env.sim.fail("the case holds no polar decode job whose N is above 2^%u", env.sizes.pscl_max_log2_n);
+  if (env.sizes.rate_one_max() < shipped.rate_one_max() && rate_one_job.empty())
+    env.sim.fail("the case holds no polar decode job that rate-1 nodes of at most %u positions decode otherwise",
+                 env.sizes.rate_one_max());
+  if (env.sizes_given)
+    env.sim.note("jobs changed by the build's sizes: %s (Lanes), %s (PsclMaxLog2N), %s (PsclLanes)",
+                 lanes_job.empty() ? "none" : lanes_job.c_str(), code_job.empty() ? "none" : code_job.c_str(),
+                 rate_one_job.empty() ? "none" : rate_one_job.c_str());
   env.run_jobs(list, env.sim.watchdog);
   env.sim.note("%d, %d, %d and %d jobs on rings 0 to 3 in %llu cycles", per_ring[0], per_ring[1], per_ring[2],
                per_ring[3], (unsigned long long)env.sim.cycle);

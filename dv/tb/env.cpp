@@ -29,6 +29,25 @@ static uint64_t ceil_div(uint64_t x, uint64_t y) { return (x + y - 1) / y; }
 Env::Env(int argc, char** argv, const std::string& test, uint64_t seed)
     : sim(argc, argv, seed), regs(sim), axi(sim, memory), monitor(sim) {
   sim.test_name = test;
+
+  // Build sizes, shipped unless the make target that sized the build passes its own
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    for (auto [name, field] : {std::pair<const char*, unsigned*>{"+lanes=", &sizes.lanes},
+                               {"+pscl_lanes=", &sizes.pscl_lanes},
+                               {"+pscl_max_log2n=", &sizes.pscl_max_log2_n}})
+      if (arg.rfind(name, 0) == 0) {
+        *field = unsigned(std::stoul(arg.substr(std::strlen(name))));
+        sizes_given = true;
+      }
+  }
+  if (!sizes.allowed())
+    sim.fail("build sizes Lanes %u, PsclLanes %u and PsclMaxLog2N %u are not allowed", sizes.lanes, sizes.pscl_lanes,
+             sizes.pscl_max_log2_n);
+  if (sizes_given)
+    sim.note("build sizes Lanes %u, PsclLanes %u, PsclMaxLog2N %u", sizes.lanes, sizes.pscl_lanes,
+             sizes.pscl_max_log2_n);
+
   sim.add(&regs);
   sim.add(&axi);
   sim.add(&monitor);
@@ -199,7 +218,7 @@ void Env::grant(Job& job) {
   }
   if (job.ring != 0) return;
   auto raw = desc_bytes(job.desc);
-  job.plan = sfec::plan_decode(raw.data());
+  job.plan = sfec::plan_decode(raw.data(), sizes);
   if (!job.plan.valid) {
     if (!job.trap && job.expect_status < 0) job.expect_status = SFEC_STATUS_INVALID_PARAM;
     return;
@@ -318,7 +337,7 @@ void Env::claim_harq_writes(Job& job, const sfec::HarqState& state) {
     sfec::MemReader reader = [this](uint64_t address, uint8_t* data, size_t count) {
       shadow.read_block(address, count, data);
     };
-    expected = sfec::run_decode_job(raw.data(), job.index, reader, scratch, job.errors);
+    expected = sfec::run_decode_job(raw.data(), job.index, reader, scratch, job.errors, sizes);
     for (auto& write : expected.writes)
       if (write.kind == sfec::MemWrite::Kind::Harq)
         for (size_t offset = 0; offset < write.data.size(); offset += 64)
@@ -701,7 +720,7 @@ void Env::check_completion(int r, Job& job, const Completion& completion) {
   if (job.expect_status >= 0 && int(completion.words[0] >> 16 & 0xFF) != job.expect_status)
     sim.fail("job %s: status %u, the test expects %d", job.name.c_str(), completion.words[0] >> 16 & 0xFF,
              job.expect_status);
-  if (job.ring == 0 && !job.plan.valid) job.plan = sfec::plan_decode(desc_bytes(job.desc).data());
+  if (job.ring == 0 && !job.plan.valid) job.plan = sfec::plan_decode(desc_bytes(job.desc).data(), sizes);
   revoke(job);
   if (on_complete) on_complete(job);
 }
@@ -745,7 +764,7 @@ void Env::check_decode(Job& job, const Completion& completion) {
   sfec::MemReader reader = [this](uint64_t address, uint8_t* data, size_t count) {
     shadow.read_block(address, count, data);
   };
-  sfec::JobResult result = sfec::run_decode_job(raw.data(), job.index, reader, state, job.errors);
+  sfec::JobResult result = sfec::run_decode_job(raw.data(), job.index, reader, state, job.errors, sizes);
   clear_decision(job, result);
   tally_harq_reads(job, int(got_status));
   if (job.combined_unordered) {

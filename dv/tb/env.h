@@ -91,6 +91,8 @@ class Env {
   uint64_t clear_end() const { return clear_.end; }
 
   Sim sim;
+  sfec::BuildSizes sizes;  // of the design under test, from +lanes, +pscl_lanes and +pscl_max_log2n
+  bool sizes_given = false;
   Memory memory;  // what the design sees
   Memory shadow;  // what the model computes, in ring order
   AxiLite regs;

@@ -127,6 +127,8 @@ void grant_polar(Env& env, Job& job) {
     job.expect_status = SFEC_STATUS_INVALID_PARAM;
     return;
   }
+  // A job that fails its checks, the build's largest code among them, may touch no buffer
+  if (!sfec::plan_polar_decode(desc_bytes(job.desc).data(), env.sizes).valid) return;
   env.axi.read_windows.push_back({llr_range(job), kPolarId, job.id});
   job.write_ranges.push_back(out_range(job));
   env.axi.windows.push_back({out_range(job), kPolarId, job.id});
@@ -143,7 +145,7 @@ void check_polar(Env& env, Job& job, const Completion& completion) {
   sfec::MemReader reader = [&env](uint64_t address, uint8_t* data, size_t count) {
     env.shadow.read_block(address, count, data);
   };
-  sfec::PolarJobResult model = sfec::run_polar_decode_job(raw.data(), job.index, reader, errors);
+  sfec::PolarJobResult model = sfec::run_polar_decode_job(raw.data(), job.index, reader, errors, env.sizes);
   const sfec::JobResult& result = model.job;
   int status = int(result.status);
   uint32_t got_status = completion.words[0] >> 16 & 0xFF;
