@@ -9,35 +9,31 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 import sfec_model as model  # noqa: E402
 
 parser = argparse.ArgumentParser()
-parser.add_argument("--lanes", type=int, default=64)
-parser.add_argument("--max-n", type=int, default=1024)
+parser.add_argument("--lanes", type=int, default=model.SHIPPED.pscl_lanes)
+parser.add_argument("--max-log2n", type=int, default=model.SHIPPED.pscl_max_log2_n)
 args = parser.parse_args()
-reduced = args.lanes != 64 or args.max_n != 1024
+sizes = model.BuildSizes(model.SHIPPED.lanes, args.lanes, args.max_log2n)
+reduced = sizes != model.SHIPPED
+max_n = 1 << args.max_log2n
 
 rng = np.random.default_rng(20261221)
 lines = []
 covered = set()
 
 
-# A decoder with fewer lanes takes rate-1 nodes only up to one word, where the model takes
-# them up to 64 positions. Codes with a larger all-information node differ, so they are left
-# out of reduced case lists.
 def fits(kind):
-    if len(kind) > args.max_n:
-        return False
-    if np.any(kind == model.POLAR_PC) or args.lanes >= 64:
-        return True
-    blocks = (kind == model.POLAR_INFO).reshape(-1, min(2 * args.lanes, len(kind)))
-    return not np.any(np.all(blocks, axis=1))
+    return len(kind) <= max_n
 
 
-def channel_llrs(bits, snr_db):
+# Scaled to the channel's LLR unless a fixed scale is given. A small fixed scale keeps the
+# magnitudes apart, so that the list decoder's choices depend on its rate-1 nodes.
+def channel_llrs(bits, snr_db, scale=None):
     sigma = np.sqrt(0.5 / 10 ** (snr_db / 10))
     rx = (1 - 2 * bits.astype(float)) + sigma * rng.standard_normal(bits.size)
-    return np.clip(np.round(rx * 4 / sigma ** 2), -128, 127).astype(np.int8)
+    return np.clip(np.round(rx * (scale or 4 / sigma ** 2)), -128, 127).astype(np.int8)
 
 
-def codeword(name, a, e, snr_db=None, flags="", shape=None):
+def codeword(name, a, e, snr_db=None, flags="", shape=None, scale=None):
     crc_len = 6 if a <= 19 else 11
     k = a + crc_len
     kind, mode = model.polar_construct_uci(a, k, e)
@@ -55,7 +51,7 @@ def codeword(name, a, e, snr_db=None, flags="", shape=None):
     elif shape == "random":
         llrs = rng.integers(-128, 128, e).astype(np.int8)
     else:
-        llrs = channel_llrs(channel, snr_db)
+        llrs = channel_llrs(channel, snr_db, scale)
     lam = model.polar_rate_recover_uci(a, k, e, llrs)
     if not fits(kind):
         return False
@@ -103,14 +99,49 @@ index = 0
 while index < 40:
     a = int(rng.integers(12, 1013 if not reduced else 120))
     k = a + (6 if a <= 19 else 11)
-    e = int(rng.integers(k + 3, min(4 * k + 200, 3000 if not reduced else args.max_n)))
+    e = int(rng.integers(k + 3, min(4 * k + 200, 3000 if not reduced else max_n)))
     index += codeword(f"random{index}_a{a}_e{e}", a, e, snr_db=float(rng.uniform(-6.0, 4.0)))
 
-sizes = [n for n in (32, 64, 128, 256, 512, 1024) if n <= args.max_n]
-wanted = {(n, 0) for n in sizes} | {(n, 1) for n in sizes if n <= 256}
+# RATE-1 NODES ABOVE THE BUILD'S LIMIT
+# High-rate codes whose all-information nodes of 32 and 64 positions a reduced build splits.
+# Their own generator keeps the shipped list as it was.
+if reduced:
+    shipped_rng = rng
+    rng = np.random.default_rng(20261222)
+    for a, e in ((122, 143), (203, 220), (230, 250)):
+        for snr_db in (0.0, 2.0, 4.0):
+            codeword(f"rate1_a{a}_e{e}_snr{snr_db:g}", a, e, snr_db=snr_db, scale=2.0)
+    for a, e in ((80, 128), (180, 200)):
+        codeword(f"rate1_a{a}_e{e}_snr1", a, e, snr_db=1.0, scale=2.0)
+    codeword("rate1_a203_e220_channel", 203, 220, snr_db=3.0)
+    codeword("rate1_ties", 203, 220, shape="ties")
+    rng = shipped_rng
+
+mother_sizes = [n for n in (32, 64, 128, 256, 512, 1024) if n <= max_n]
+wanted = {(n, 0) for n in mother_sizes} | {(n, 1) for n in mother_sizes if n <= 256}
 missing = wanted - covered
 if missing:
     sys.exit(f"pscl cases miss N and PC combinations {sorted(missing)}")
+
+# A reduced list must hold, for every other number of lanes, codewords that the model decodes
+# otherwise with it, so that a decoder built with other lanes than the model's fails.
+if reduced:
+    words = [lines[i:i + 3] for i in range(0, len(lines), 3)]
+    for other in (8, 16, 32, 64):
+        other_sizes = sizes._replace(pscl_lanes=other)
+        if other == args.lanes or args.max_log2n < other.bit_length() + 1:
+            continue
+        differ = 0
+        for header, kind_line, llr_line in words:
+            kind = np.array([int(x) for x in kind_line[2:]], np.uint8)
+            lam = np.frombuffer(bytes.fromhex(llr_line[2:]), np.int8)
+            crc11 = header.split()[4] == "1"
+            ours = model.polar_decode(kind, lam, crc11, sizes)
+            theirs = model.polar_decode(kind, lam, crc11, other_sizes)
+            differ += any(not np.array_equal(x, y) for x, y in zip(ours, theirs))
+        if differ < 3:
+            sys.exit(f"pscl reduced cases: only {differ} codewords decode otherwise with {other} lanes")
+        print(f"{differ} of {len(words)} codewords decode otherwise with {other} lanes", file=sys.stderr)
 
 # CYCLE TARGET
 # A reduced build reports the cycles of its largest code instead.
@@ -123,4 +154,5 @@ else:
         if not codeword(f"largest_a{a}_e{e}", a, e, snr_db=1.0):
             sys.exit(f"pscl reduced cases: A = {a}, E = {e} does not fit")
 
+print(f"S {args.lanes} {args.max_log2n}")
 print("\n".join(lines))

@@ -275,14 +275,19 @@ int main(int argc, char** argv) {
   }
 
   // CASE LIST
+  // The model takes the decoder's sizes from the list's S line, shipped without one
   std::vector<Codeword> list;
+  sfec::BuildSizes sizes;
   unsigned perf_first = 0;
   bool perf = false;
   std::string line;
   while (std::getline(file, line)) {
     const std::vector<std::string> words = split(line);
     if (words.empty()) continue;
-    if (words[0] == "P") {
+    if (words[0] == "S" && words.size() == 3) {
+      sizes.pscl_lanes = static_cast<unsigned>(std::stoul(words[1]));
+      sizes.pscl_max_log2_n = static_cast<unsigned>(std::stoul(words[2]));
+    } else if (words[0] == "P") {
       perf = true;
       perf_first = static_cast<unsigned>(list.size());
     } else if (words[0] == "C" && words.size() == 7) {
@@ -308,17 +313,28 @@ int main(int argc, char** argv) {
     std::fprintf(stderr, "case list incomplete\n");
     return 2;
   }
+  if (!sizes.allowed()) {
+    std::fprintf(stderr, "case list for %u lanes and N up to 2^%u, which no build has\n", sizes.pscl_lanes,
+                 sizes.pscl_max_log2_n);
+    return 2;
+  }
+  std::printf("model of %u lanes per path, N up to %u, rate-1 nodes up to %u positions\n", sizes.pscl_lanes,
+              sizes.pscl_max_n(), sizes.rate_one_max());
 
   // EXPECTED RESULTS FROM THE MODEL
   for (Codeword& cw : list) {
     const size_t n = size_t{1} << cw.log2_n;
+    if (cw.log2_n > sizes.pscl_max_log2_n) {
+      std::fprintf(stderr, "%s: N = %zu is above the decoder's largest code\n", cw.name.c_str(), n);
+      return 2;
+    }
     if (cw.kind.size() != n || cw.lambda.size() != n) {
       std::fprintf(stderr, "%s: %zu kinds and %zu LLRs for N = %zu\n", cw.name.c_str(), cw.kind.size(),
                    cw.lambda.size(), n);
       return 2;
     }
     sfec::PolarTrace trace;
-    cw.expect = sfec::polar_decode_scl(cw.log2_n, cw.kind.data(), cw.lambda.data(), cw.crc11, &trace);
+    cw.expect = sfec::polar_decode_scl(cw.log2_n, cw.kind.data(), cw.lambda.data(), cw.crc11, &trace, sizes);
     cw.subtracted = trace.subtracted;
     for (const auto& metrics : trace.metrics)
       for (uint16_t metric : metrics) cw.saturated += metric == 1023;

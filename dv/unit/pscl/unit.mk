@@ -12,12 +12,15 @@ PSCL_DEPENDS := $(wildcard rtl/pkg/*.sv rtl/common/*.sv rtl/common/*.f rtl/intf/
 	dv/unit/pscl/tb_pscl.sv dv/unit/pscl/tb_pscl.cpp dv/model/sfec_model.h $(SFEC_MODEL_LIB)
 PSCL_RUN := +verilator+rand+reset+2
 
-# Reduced sizes, as laid out: 16 lanes per path and codes up to 256
+# Reduced sizes, as laid out: 16 lanes per path and codes up to 256. The case list carries
+# them to the testbench's model.
+PSCL_REDUCED_LANES := 16
+PSCL_REDUCED_LOG2N := 8
 PSCL_REDUCED_BUILD := $(BUILD)/pscl_reduced
 PSCL_REDUCED_BIN := $(PSCL_REDUCED_BUILD)/obj/Vtb_pscl
 PSCL_REDUCED_CASES := $(PSCL_REDUCED_BUILD)/cases.txt
-PSCL_REDUCED_SIZES := --lanes 16 --max-n 256
-PSCL_REDUCED_PARAMS := -GLanes=16 -GMaxLog2N=8
+PSCL_REDUCED_SIZES := --lanes $(PSCL_REDUCED_LANES) --max-log2n $(PSCL_REDUCED_LOG2N)
+PSCL_REDUCED_PARAMS := -GLanes=$(PSCL_REDUCED_LANES) -GMaxLog2N=$(PSCL_REDUCED_LOG2N)
 
 BUILDS += $(PSCL_BIN) $(PSCL_REDUCED_BIN)
 
