@@ -72,6 +72,11 @@ for bit, iteration counts included.
   exact or not.
 - ``Model`` keeps memory and the poison table and runs jobs in ring order. That is
   also the order in which jobs on one HARQ region see each other's results.
+- The build sizes of the interface specification (``Lanes``, ``PsclLanes`` and
+  ``PsclMaxLog2N``) are a configuration of the model, shipped values by default. A
+  smaller build gets INVALID_PARAM for a decode job with Z above ``Lanes`` and for a
+  polar decode job with N above 2^``PsclMaxLog2N``, and rate-1 nodes of at most
+  min(64, ``PsclLanes``) positions. Sizes the specification does not allow are refused.
 
 ``make test-model`` runs the model's own checks, which also check the model against
 py3gpp:
@@ -86,6 +91,9 @@ py3gpp:
   specification, and whole chains agree with py3gpp's rate matching and recovery.
 - The decoder agrees with a Python transcription of the specification text on clean
   and noisy codewords, in bits, iteration count and early-termination decision.
+- The three rules of a smaller build are checked at every ``Lanes`` from 32 to 384 and
+  against the list-decoder transcription with rate-1 nodes of 16 and 8 positions, on
+  inputs that the shorter nodes decode otherwise.
 - Job records are checked for 152 blocks, the largest TBS, INVALID_PARAM and
   FETCH_ERROR, and status precedence. HARQ retransmissions whose blocks differ in
   E, poisoning, HARQ_DEP, clearing and the sticky flag are run through the model.
@@ -116,7 +124,8 @@ Encoder models
 The model also runs LDPC encode jobs (``dv/model/ldpc_enc.cpp``) and polar encode jobs
 (``dv/model/polar_enc.cpp``). The encode job takes the decode planner with the ring 1
 reserved fields cleared, so its checks and its segmentation and rate-matching figures
-are the decode job's.
+are the decode job's. It takes them at the shipped ``Lanes``, because the rules of a
+smaller build name the decode job only.
 
 - The LDPC encoder inverts the 4Z-by-4Z core of rows 0 to 3 once per graph and Z by
   Gauss-Jordan elimination over GF(2), then solves each extension row through its
@@ -523,9 +532,13 @@ Unit testbenches
    * - ``test-pscl-reduced``
      - ``sfec_pscl`` built with 16 processing elements per path and N up to 256, the
        configuration laid out for sign-off
-     - the same checks as ``test-pscl`` on 71 codewords that fit it, three seeds, one
-       with a reset in mid-decode. Codes with an all-information node larger than 16
-       positions are left out, because this build takes rate-1 nodes of one word only
+     - the same checks as ``test-pscl`` on 85 codewords with N up to 256, against the
+       model at the same sizes, which the case list carries. Every code of the full list
+       that fits is included, and 13 high-rate codewords with all-information nodes of
+       32 and 64 positions are added, which this build splits into rate-1 nodes of 16.
+       The generator fails unless at least three codewords decode otherwise in the model
+       at each other ``PsclLanes``, so a decoder of other lanes than the model's fails.
+       Three seeds, one with a reset in mid-decode
    * - ``test-model``
      - the reference model
      - see Reference model above
@@ -1326,16 +1339,28 @@ with. The macros are the models in ``rtl/common/macros``.
   the test ``gate``, so that a reduced top is shown to work before its netlist
   exists. ``test-top-gate`` runs the same test on the shipped top in CI.
 
-The test ``gate`` posts one job on each ring together: an LDPC decode of a single BG2
-block with Z = 32 and three iterations, an LDPC encode of a BG2 block with Z = 72, a
-UCI decode with A = 19 and E = 240 (N = 256, with PC bits) and a DCI encode with
-A = 40. Every job fits the reduced top that is synthesized for these runs (``Lanes``
-32, ``PsclLanes`` 16, ``PsclMaxLog2N`` 8). Its engines take Z only up to their lanes.
-The interface specification describes the 384-lane block and has no descriptor
-check for a larger Z, and the 32-lane RTL completes a decode with Z = 72 as
-CRC_FAIL. The encoder and the polar encoder do not depend on these sizes. The UCI
-code has no all-information node larger than 16 positions, so the reduced list
-decoder is bit-exact with the model on it (see Reduced sizes in the design notes).
+The test ``gate`` posts seven jobs together. One on each ring fits every build: an
+LDPC decode of a single BG2 block with Z = 32 and three iterations, an LDPC encode of
+a BG2 block with Z = 72, a UCI decode with A = 19 and E = 240 (N = 256, with PC bits)
+and a DCI encode with A = 40. The encoders do not depend on the build's sizes. The
+other three jobs are decoded otherwise by the reduced top that is synthesized for
+these runs (``Lanes`` 32, ``PsclLanes`` 16, ``PsclMaxLog2N`` 8), by the rules of Build
+sizes in the interface specification:
+
+- an LDPC decode of TBS 504 on BG2 (Z = 72), INVALID_PARAM at 32 lanes;
+- a UCI decode with A = 40 and E = 400 (N = 512), INVALID_PARAM at N up to 256;
+- a UCI decode with A = 203 and E = 220 (N = 256, no PC bits), whose
+  all-information nodes of 32 and 64 positions the reduced list decoder splits. The
+  model gives OK with 16 lanes per path and CRC_FAIL with 64.
+
+The harness gives the model the build's sizes from ``+lanes``, ``+pscl_lanes`` and
+``+pscl_max_log2n``, which ``gate-rtl`` and ``gate-test`` pass from ``SFEC_LANES``,
+``SFEC_PSCL_LANES`` and ``SFEC_PSCL_LOG2N``. Without them it takes the shipped sizes,
+as in ``test-top-gate``. Every record, payload and coded bit is compared with the
+model as in the other tests, and a job that the model turns away may touch no buffer.
+On a build below the shipped sizes the test fails unless each reduced size changes the
+model's result for some job of the case, so a harness told other sizes than the
+build's fails.
 
 Icarus reads the ASAP7 Verilog cell models of the flow (RVT), whose UDPs carry X.
 Verilator is two-state, so ``gate-test`` reads each cell instead as the function
@@ -1375,18 +1400,22 @@ so far:
    * - Run
      - Result
    * - ``make gate-rtl SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8``
-     - passes, the four jobs complete in 1,685 cycles, built in 2 minutes 56 seconds
-       with two jobs at a peak of 0.4 GB
+     - fails on this tree's RTL, which does not apply the first two rules of Build
+       sizes. The decode with Z = 72 reads its LLRs at cycle 426. Without that job the
+       decode with N = 512 reads its LLRs at cycle 694, and told the shipped sizes the
+       harness sees the RTL complete Z = 72 as CRC_FAIL and the list decoder's checker
+       reject N = 512. The job with large all-information nodes matches the model at
+       16 lanes (OK, metric 1). Built and run in 2 minutes 29 seconds with two jobs
    * - ``make test-top-gate`` (384 lanes, N up to 1,024)
-     - passes, 1,666 cycles
+     - passes, the seven jobs complete in 2,425 cycles
    * - ``make gate-reset`` on the reduced netlist
      - passes, every control output known in the 16 reset cycles and after them,
        the ID register read back after 86 cycles, 7 minutes 43 seconds at a peak of
        11.8 GB
    * - ``make gate-test`` on the reduced netlist
-     - passes, the four jobs complete in 1,685 cycles as on the RTL, every record,
-       payload and coded bit equal to the model's, 1 hour 1 minute in all at a peak
-       of 11.1 GB
+     - passes with the first four jobs of the case, before the other three were added,
+       in 1,685 cycles as on the RTL, every record, payload and coded bit equal to the
+       model's, 1 hour 1 minute in all at a peak of 11.1 GB
 
 What is not verified
 --------------------
