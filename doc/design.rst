@@ -1087,7 +1087,8 @@ delay:
      - 20 ps
 
 The input minimum stands for a driving flop on the same clock tree, whose output
-changes no earlier than the tree's insertion delay. The figures are in the README.
+changes no earlier than the tree's insertion delay. The figures are under Synthesis and
+layout results.
 
 Two rules keep the 384-lane engine in time and in reach of synthesis:
 
@@ -1108,8 +1109,8 @@ Layout
 ``make pnr SFEC_TOP=<unit>`` runs the stock OpenROAD flow for ASAP7 on one unit, with
 the same ``syn/config.mk`` and ``syn/constraint.sdc`` for every unit. ``sfec_top``,
 ``sfec_ldctl`` and ``sfec_ldcore`` take ``SFEC_LANES`` and are built in
-``build/synth/<unit>_<lanes>``, the other units in ``build/synth/<unit>``. Hold repair
-is the flow's own, at zero margin.
+``build/synth/<unit>_<lanes>``, the other units in ``build/synth/<unit>``. The hold
+repair margins are given under Synthesis and layout results.
 
 After the flow, ``syn/corners.tcl`` times the routed design with its extracted
 parasitics at the WC and BC corners, counts the nets that join two or more pins
@@ -1119,3 +1120,452 @@ cells. ``make pnr-report`` prints a table of every layout under
 DRC count, worst and total negative setup and hold slack at each corner, cell count
 and area. It fails on a missing report, a line it cannot parse or a layout that is
 not clean.
+
+Synthesis and layout results
+----------------------------
+
+Unit synthesis
+~~~~~~~~~~~~~~
+
+Each unit is synthesized alone by ``make synth SFEC_TOP=<unit>`` with its interface
+ports at the top, and timed at the slow corner before placement as described under
+Synthesis and timing. The worst slack is taken after the electrical repair of
+``syn/timing.tcl``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Worst setup slack
+     - Run
+   * - ``sfec_ldrr``
+     - 110,502
+     - 29,098
+     - +814 ps
+     - ``make synth SFEC_TOP=sfec_ldrr``
+   * - ``sfec_harq``
+     - 104,499
+     - 35,685
+     - +931 ps
+     - ``make synth SFEC_TOP=sfec_harq``
+   * - ``sfec_host``
+     - 22,212
+     - 4,038
+     - +809 ps
+     - ``make synth SFEC_TOP=sfec_host``
+   * - ``sfec_tbcrc``
+     - 81,217
+     - 13,172
+     - +1,129 ps
+     - ``make synth SFEC_TOP=sfec_tbcrc``
+   * - encode side of ``sfec_tbcrc`` (``sfec_tbcrc_enc``)
+     - 27,448
+     - 4,740
+     - +975 ps
+     - ``make synth SFEC_TOP=sfec_tbcrc_enc``
+   * - ``sfec_dma``
+     - 57,075
+     - 16,825
+     - +633 ps after sizing
+     - ``make synth SFEC_TOP=sfec_dma``
+   * - ``sfec_ldctl``, 384 lanes
+     - 190,449
+     - 25,345
+     - +802 ps
+     - ``make synth SFEC_TOP=sfec_ldctl``
+   * - ``sfec_ldcore``, 384 lanes
+     - 659,688
+     - 175,224
+     - +177.8 ps
+     - ``make synth SFEC_TOP=sfec_ldcore``
+   * - ``sfec_ldenc``
+     - 120,919
+     - 22,771
+     - +927 ps
+     - ``make synth SFEC_TOP=sfec_ldenc``
+   * - ``sfec_pfront``
+     - 133,247
+     - 28,122
+     - +1,297 ps
+     - ``make synth SFEC_TOP=sfec_pfront``
+   * - ``sfec_penc``
+     - 84,913
+     - 9,922
+     - +760 ps
+     - ``make synth SFEC_TOP=sfec_penc``
+   * - ``sfec_ldcore``, 32 lanes
+     - 46,521
+     - 13,807
+     - +217.5 ps
+     - ``make synth SFEC_TOP=sfec_ldcore SFEC_LANES=32``
+   * - ``sfec_pscl``, earlier tree, before the per-group read-address registers
+     - 643,908
+     - 85,243
+     - +474 ps
+     - ``make synth SFEC_TOP=sfec_pscl``
+   * - ``sfec_pscl``, 16 processing elements per path, N up to 256
+     - 240,088
+     - 30,846
+     - +709 ps
+     - ``make synth SFEC_TOP=sfec_pscl SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8``
+
+- For ``sfec_harq``, ``sfec_ldctl`` and ``sfec_ldrr`` the worst path runs from or to
+  a port and is measured against the 0.9 ns port budget. Their worst paths between
+  registers have +1,195, +1,275 and +1,617 ps.
+- In ``sfec_ldcore`` the worst path runs from an input port into a falling-edge
+  register (the Q buffer read address), so it has half a cycle less the port budget.
+  Inside the top it starts at a register of ``sfec_ldctl``. Paths from registers into
+  the falling-edge registers of the banks, the store and the Q buffer have at least
+  +965 ps, and the paths out of them at least +1,203 ps (+1,026 and +1,203 ps at 32
+  lanes). The 384-lane run took 43 minutes and 3.1 GB.
+- The output buffer of ``sfec_ldctl`` is built from flops (eight arrays of 96 x 22),
+  which adds about 100,000 cells and 11,000 um2 to the unit.
+- The full-size ``sfec_pscl`` figures are from the RTL before every path-memory group
+  got its own read-address register (see Memories and timing under Polar list
+  decoder). That build has not been synthesized since.
+- The reduced ``sfec_pscl`` has the registers and gives +709 ps both before and after
+  the repair, on an output port, and its worst path between registers has +906 ps.
+  The run took 1 hour 35 minutes on two shared cores with a peak of 1.3 GB. It
+  predates the move of each path's lanes into ``sfec_pscl_llr_path``, which changed
+  the hierarchy and no logic.
+- The ``sfec_tbcrc_enc``, ``sfec_ldrr``, ``sfec_harq``, ``sfec_host``, ``sfec_dma``,
+  ``sfec_ldenc`` and ``sfec_pfront`` figures are from RTL that differs from the current
+  tree only in bound checkers. The ``sfec_tbcrc`` and ``sfec_penc`` figures hold for the
+  current tree.
+
+Top-level synthesis
+~~~~~~~~~~~~~~~~~~~
+
+The full-size ``sfec_top`` (384 lanes, ``make synth``) was synthesized from an earlier
+tree, before the HARQ blocker mask, the planner's four-bit divisions, the search stage
+of ``sfec_polar_build``, the quartered output buffer of ``sfec_ldctl`` (about 100,000
+cells more), the registered macro inputs of ``sfec_ldcore`` and the grouped path
+memory of ``sfec_pscl``. It mapped to 2,737,853 cells and 597,093 um2 in 3 hours 16
+minutes of Yosys with a peak of 11.9 GB, and timing took about 20 minutes.
+
+- It meets 3.0 ns before placement with +108.3 ps after electrical repair and no
+  violating endpoint.
+- The 14 endpoints under +335 ps are all in the lightest-row search of
+  ``sfec_polar_build`` in ``sfec_penc``, which now has its own stage (+760 ps in the
+  unit's own run). The next are in the path ordering of ``sfec_pscl`` at +593 ps.
+- Before the repair the worst slack is −219.5 ps, all of it at the read enables of the
+  90 path-memory tiles of ``sfec_pscl``, driven by one gate.
+
+The gate-level runs use a reduced top (``Lanes`` 32, ``PsclLanes`` 16,
+``PsclMaxLog2N`` 8), synthesized by ``make synth SFEC_LANES=32 SFEC_PSCL_LANES=16
+SFEC_PSCL_LOG2N=8`` from the current RTL before the per-group read addresses of
+``sfec_pscl``. It has 1,142,158 cells and 316 macros in 230,850 um2 and took 1 hour
+51 minutes at a peak of 5.4 GB. It is not timed, because the timing step was stopped
+for memory.
+
+Flow settings
+~~~~~~~~~~~~~
+
+Every layout runs from the one ``syn/config.mk`` and ``syn/constraint.sdc``, with
+separate minimum and maximum delays on every port. ``make pnr-report`` also fails on
+a corner report older than the routed design, and over a build folder that holds
+units not yet laid out it fails on their missing reports.
+
+- Hold is repaired with 80 ps of clock uncertainty at the macro clock pins and 50 ps
+  elsewhere, and the corner check uses 50 ps everywhere. Detailed routing took up to
+  20 ps of hold from the register-file pins of ``sfec_host`` after the flow had
+  repaired hold on global-route parasitics.
+- The repair aims 5 ps over zero on every endpoint (``HOLD_SLACK_MARGIN``), because
+  detailed routing then took about 1 ps from four flop-to-flop paths of ``sfec_host``
+  that the repair had left at zero.
+- ``SFEC_CORES`` sets the flow's thread count. Detailed routing of ``sfec_host``
+  peaked at 9.7 GB with 4 threads, as with 8.
+
+Layout pieces
+~~~~~~~~~~~~~
+
+Detailed routing needs about 10 GB at 28,000 cells and about 18 GB at 60,000, so we
+lay out pieces of at most about 40,000 cells after synthesis. A larger unit is laid
+out at a reduced size where it has a size parameter, and otherwise in pieces that
+together hold all of its logic. A piece is one of the unit's sub-modules synthesized
+alone (``SFEC_TOP=<module>``, with ``SFEC_PARAMETERS`` where the unit sets parameters
+other than the defaults), or the unit or a sub-module with some of its sub-modules
+left out (``SFEC_CUT``, by module or by instance). ``syn/roms.tcl`` removes the
+left-out instances after reading the design, and every pin of them except the clock
+and reset becomes a port of the piece with the port budgets of the SDC. Paths that
+cross a cut are therefore timed only in the synthesis of the whole unit. Where a unit
+has two instances of one sub-module with the same parameters, one layout of it covers
+both.
+
+The cell counts are those of the sub-modules in the hierarchical report of the reduced
+top of the gate-level runs, where every unit is at its layout size. The remainder of a
+unit without its cut sub-modules is the unit's count less theirs. Every layout is
+started as ``make pnr`` with the variables given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Pieces laid out
+     - Cells after synthesis
+     - Variables of ``make pnr``
+   * - ``sfec_host``
+     - whole
+     - 22,212
+     - ``SFEC_TOP=sfec_host``
+   * - ``sfec_tbcrc_enc``
+     - whole
+     - 27,448
+     - ``SFEC_TOP=sfec_tbcrc_enc``
+   * - ``sfec_dma``
+     - read engine, write engine (the unit only maps the clients)
+     - 39,736, 17,276
+     - ``SFEC_TOP=sfec_dma_read``, ``SFEC_TOP=sfec_dma_write``
+   * - ``sfec_tbcrc``
+     - TB table, and the unit without it (planner, emitter, desegmentation, combiner,
+       write buffer)
+     - 41,424, 40,542
+     - ``SFEC_TOP=sfec_tbcrc_table``, ``SFEC_TOP=sfec_tbcrc SFEC_CUT=sfec_tbcrc_table``
+   * - ``sfec_ldrr``
+     - transpose, store, align and read-out, and the unit without these four (fetch,
+       set-up, walk, accumulation, queues, half control)
+     - 24,405, 19,045, 14,916, 13,714, 38,140
+     - ``SFEC_TOP=sfec_ldrr_transpose`` and likewise, ``SFEC_TOP=sfec_ldrr
+       SFEC_CUT="sfec_ldrr_transpose sfec_ldrr_store sfec_ldrr_align
+       sfec_ldrr_readout"``
+   * - ``sfec_harq``
+     - merge, track and writer, and the unit without these three (front, reader)
+     - 33,279, 21,620, 21,285, 28,562
+     - ``SFEC_TOP=sfec_harq_merge`` and likewise, ``SFEC_TOP=sfec_harq
+       SFEC_CUT="sfec_harq_merge sfec_harq_track sfec_harq_writer"``
+   * - ``sfec_ldctl``
+     - one engine controller at 32 lanes, and the unit at 32 lanes without the two
+       (dispatch)
+     - 32,859 and 32,968 for the two engines, 3,719
+     - ``SFEC_TOP=sfec_ldctl_engine SFEC_PARAMETERS="Lanes 32"``,
+       ``SFEC_TOP=sfec_ldctl SFEC_LANES=32 SFEC_CUT=sfec_ldctl_engine
+       CORE_UTILIZATION=25``
+   * - ``sfec_ldcore``
+     - whole at 32 lanes, the smallest, because lanes come in groups of 32
+     - 46,359
+     - ``SFEC_TOP=sfec_ldcore SFEC_LANES=32``
+   * - ``sfec_ldenc``
+     - ``sfec_ldenc_code`` without its shifter, the shifter (one bit wide),
+       ``sfec_ldenc_out``, ``sfec_ldenc_load``, and the unit without the code, output
+       and load (serializer, writer, bank RAMs and their control)
+     - 33,276, 18,245, 20,355, 15,341, 32,441
+     - ``SFEC_TOP=sfec_ldenc_code SFEC_CUT=sfec_ldcore_shifter``,
+       ``SFEC_TOP=sfec_ldcore_shifter SFEC_PARAMETERS="Width 1"``,
+       ``SFEC_TOP=sfec_ldenc_out`` and likewise, ``SFEC_TOP=sfec_ldenc
+       SFEC_CUT="sfec_ldenc_code sfec_ldenc_out sfec_ldenc_load"``
+   * - ``sfec_pfront``
+     - ``sfec_polar_build`` (its defaults are this unit's sizes),
+       ``sfec_pfront_recover`` without its column table, the column table, and the
+       unit without the build and the recovery (fetch, output, queues, job control)
+     - 43,638, 42,301, 20,664, 28,554
+     - ``SFEC_TOP=sfec_polar_build``, ``SFEC_TOP=sfec_pfront_recover
+       SFEC_CUT=u_columns``, ``SFEC_TOP=sfec_ram_1r1w SFEC_PARAMETERS="Width 15
+       Depth 256"``, ``SFEC_TOP=sfec_pfront SFEC_CUT="sfec_polar_build
+       sfec_pfront_recover"``
+   * - ``sfec_pscl``
+     - at 16 processing elements per path and N up to 256: the lanes of one path
+       (``sfec_pscl_llr_path``, eight alike), ``sfec_pscl_llr`` without them (path
+       memory, its registers, operation decode), ``sfec_pscl_paths`` without its
+       sorter, the sorter, ``sfec_pscl_beta``, ``sfec_pscl_load``,
+       ``sfec_pscl_order``, and the unit without the last five (walk, result)
+     - 11,187 (89,496 for the eight), 18,577 and 23 tiles, 36,683, 11,878, 36,171,
+       25,416, 13,575, 31,636
+     - ``SFEC_TOP=sfec_pscl_llr_path SFEC_PARAMETERS="Lanes 16 MaxLog2N 8"``,
+       ``SFEC_TOP=sfec_pscl_llr SFEC_PARAMETERS="Lanes 16 MaxLog2N 8"
+       SFEC_CUT=sfec_pscl_llr_path``, ``SFEC_TOP=sfec_pscl_paths
+       SFEC_PARAMETERS="Lanes 16 MaxLog2N 8" SFEC_CUT=sfec_pscl_sort``,
+       ``SFEC_TOP=sfec_pscl_sort``, ``SFEC_TOP=sfec_pscl_beta SFEC_PARAMETERS="Lanes
+       16 MaxLog2N 8"`` and likewise for ``sfec_pscl_load``,
+       ``SFEC_TOP=sfec_pscl_order SFEC_PARAMETERS="Lanes 16"``, ``SFEC_TOP=sfec_pscl
+       SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8 SFEC_CUT="sfec_pscl_llr sfec_pscl_paths
+       sfec_pscl_beta sfec_pscl_load sfec_pscl_order"``
+   * - ``sfec_penc``
+     - ``sfec_polar_build`` at this unit's sizes, ``sfec_penc_code`` without it, and
+       the unit without ``sfec_penc_code`` (job control, result writer)
+     - 40,896, 39,373, 4,430
+     - ``SFEC_TOP=sfec_polar_build SFEC_PARAMETERS="MaxLog2N 9 Lanes 16"``,
+       ``SFEC_TOP=sfec_penc_code SFEC_CUT=sfec_polar_build``, ``SFEC_TOP=sfec_penc
+       SFEC_CUT=sfec_penc_code``
+
+- Four pieces are 2% to 9% over 40,000 cells: the TB table, the two sizes of
+  ``sfec_polar_build`` and ``sfec_pfront_recover`` without its table. Each is one
+  module with nothing left to cut, so a smaller piece needs a change to the RTL. By
+  the figures above their detailed routing will take about 14 GB. The rest of
+  ``sfec_tbcrc`` is 1% over and can give its write buffer (14,289 cells) a piece of
+  its own.
+- ``sfec_ldcore`` at 32 lanes is 16% over. If it does not route, it can be cut into
+  ``sfec_ldcore_cnu`` (15,385 cells) and the rest (30,974).
+- ``sfec_ldctl`` at 32 lanes has about 69,550 cells, so its two engine controllers
+  are laid out apart from the dispatch. The dispatch has 4,287 ports on 3,719 cells,
+  more than the pin positions of the die that 40% utilization gives, so its layout
+  sets the flow's ``CORE_UTILIZATION`` to 25.
+- The ``sfec_pscl`` figures are from each piece's own ``make synth`` with the
+  variables above, and the eight pieces together hold all of the reduced unit's logic.
+  Most of the cells of ``sfec_pscl_llr`` without its lanes are buffers that copy the
+  memory data and the flop stages to the ports of the eight cut instances. The rest of
+  the unit with ``sfec_pscl_order`` left in has 43,770 cells, so the ordering is a
+  piece of its own.
+- Every other piece with parameters or a cut has been read and cut as above (the
+  first step of ``make synth``, with the same variables). Apart from those of
+  ``sfec_pscl``, no piece has been synthesized alone except as the first step of its
+  layout. The sub-module figures of ``sfec_tbcrc`` and ``sfec_penc`` agree within 5%
+  with those of their own runs (``make synth SFEC_TOP=sfec_tbcrc``, for example 40,872
+  cells for the TB table).
+
+The pieces of ``sfec_pscl`` synthesized alone at the slow corner give the figures
+below. A worst path that starts or ends at a port is measured against the 0.9 ns port
+budget at that end. Inside the unit such a path runs between registers of two pieces
+and is timed only in the synthesis of the whole unit. Electrical repair changed no
+piece's worst slack. Each run took up to five minutes of Yosys with a peak of at most
+330 MB.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - Cells
+     - Area (um2)
+     - Worst setup slack, mapped and after repair
+     - Worst between registers
+   * - ``sfec_pscl_llr_path``
+     - 11,187
+     - 1,302
+     - +825.1 ps, input port to the result register
+     - +1,891.6 ps
+   * - ``sfec_pscl_llr`` without the lanes
+     - 18,577 and 23 tiles
+     - 3,718
+     - +886.9 ps, port to port
+     - +2,615.0 ps
+   * - ``sfec_pscl_paths`` without the sorter
+     - 36,683
+     - 3,917
+     - +412.0 ps, port to port (candidate metrics)
+     - +2,153.8 ps
+   * - ``sfec_pscl_sort``
+     - 11,878
+     - 1,399
+     - +980.7 ps, register to output port
+     - +1,934.5 ps
+   * - ``sfec_pscl_beta``
+     - 36,171
+     - 4,019
+     - +1,051.4 ps, input port to a register
+     - +2,255.5 ps
+   * - ``sfec_pscl_load``
+     - 25,416
+     - 3,636
+     - +618.1 ps, port to port (node class)
+     - +2,365.1 ps
+   * - ``sfec_pscl_order``
+     - 13,575
+     - 1,732
+     - +858.6 ps, between registers
+     - +858.6 ps
+   * - ``sfec_pscl`` without the five
+     - 31,636
+     - 3,825
+     - +253.9 ps, port to port (result bits)
+     - +1,208.3 ps
+
+Layouts
+~~~~~~~
+
+The layouts so far, from ``make pnr-report`` over their build folders:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells after placement
+     - Stage reached
+     - WC setup / hold
+     - BC setup / hold
+     - Router DRC
+     - Time, peak memory
+     - Run
+   * - ``sfec_host``, whole
+     - 30,568 and 9 macros, 4,678 um2
+     - every net routed, clean
+     - +643.8 / +58.9 ps
+     - +928.9 / +0.7 ps
+     - 0
+     - 1 h 28 min, 9.7 GB
+     - ``make pnr SFEC_TOP=sfec_host``
+   * - ``sfec_tbcrc_enc``, whole
+     - 31,809 and 12 macros, 5,202 um2
+     - every net routed, clean
+     - +519.0 / +56.2 ps
+     - +995.2 / +3.5 ps
+     - 0
+     - 1 h 40 min, 10.0 GB
+     - ``make pnr SFEC_TOP=sfec_tbcrc_enc``
+   * - ``sfec_dma_write``, whole (write engine of ``sfec_dma``)
+     - 22,621, 2,593 um2
+     - every net routed, clean
+     - +733.7 / +59.6 ps
+     - +969.4 / +4.0 ps
+     - 0
+     - 1 h 31 min, 7.0 GB
+     - ``make pnr SFEC_TOP=sfec_dma_write``
+   * - ``sfec_penc`` without ``sfec_penc_code`` (job control, result writer)
+     - 5,568, 554 um2
+     - every net routed, clean
+     - +998.8 / +59.3 ps
+     - +1,078.8 / +3.9 ps
+     - 0
+     - 29 min, 2.1 GB
+     - ``make pnr SFEC_TOP=sfec_penc SFEC_CUT=sfec_penc_code``
+   * - ``sfec_ldctl`` at 32 lanes without ``sfec_ldctl_engine`` (dispatch)
+     - 5,950, 746 um2
+     - every net routed, clean
+     - +627.2 / +61.7 ps
+     - +911.6 / +4.8 ps
+     - 0
+     - 44 min, 3.0 GB
+     - ``make pnr SFEC_TOP=sfec_ldctl SFEC_LANES=32 SFEC_CUT=sfec_ldctl_engine
+       CORE_UTILIZATION=25``
+   * - ``sfec_pscl_llr_path`` at 16 lanes and N up to 256 (lanes of one path, eight
+       alike)
+     - 13,625, 1,470 um2
+     - every net routed, clean
+     - +381.7 / +60.1 ps
+     - +1,241.2 / +4.4 ps
+     - 0
+     - 53 min, 4.9 GB
+     - ``make pnr SFEC_TOP=sfec_pscl_llr_path SFEC_PARAMETERS="Lanes 16 MaxLog2N 8"``
+   * - ``sfec_dma_read``, whole (read engine of ``sfec_dma``)
+     - 48,169 and 32 macros after global placement
+     - clock-tree synthesis, stopped by the hold repair
+     -
+     -
+     - not routed
+     - 25 min
+     - ``make pnr SFEC_TOP=sfec_dma_read``
+   * - ``sfec_ldcore``, 32 lanes
+     - 49,272 and 30 macros, 14,052 um2
+     - global routing, earlier tree
+     - +497 / +0.21 ps
+     -
+     - not routed
+     -
+     - ``make pnr SFEC_TOP=sfec_ldcore SFEC_LANES=32``
+
+The clean layouts ran from the RTL, ``syn/config.mk`` and ``syn/constraint.sdc`` of
+the current tree, ``sfec_host`` and ``sfec_tbcrc_enc`` with ``SFEC_CORES=4`` on four
+cores of their own, and the others with four or two threads beside a gate-level build
+and another layout. The ``sfec_ldcore`` figures are the flow's own at global routing,
+over both corners with the macro margin, from a run before the 5 ps hold margin of
+every endpoint.
+
+The layout of ``sfec_dma_read`` stopped in clock-tree synthesis. After the clock tree,
+8,040 endpoints missed hold, with a worst of −184.2 ps, all at the write-data pins of
+the 32 ``fakeregfile_128x64`` tiles of its read buffer, whose write data fan out from
+one set of flops. The hold repair inserted 9,255 buffers and then reached the flow's
+buffer limit with −24.0 ps left against the 80 ps macro margin. The engine RAMs of
+``sfec_ldcore`` avoid this by registering every RAM input on the falling edge next to
+its tiles, with flops per group (Group RAMs under ``sfec_ldcore``). The read buffer
+needs the same before the next attempt, and any other unit whose RAM tiles take their
+write data from one set of flops may meet the same limit.

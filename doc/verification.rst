@@ -1439,3 +1439,125 @@ What is not verified
   is set for them.
 - Codes with PC bits (A ≤ 19) have N of at most 256, so PC bits are tested at N = 32 to
   256 only.
+
+Planted-fault results
+---------------------
+
+The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs. CI runs every row
+against the test named in it (``make mutant-<id>``), and a row whose waiver in
+``dv/mutants/waivers.tsv`` has the basis ``eqy`` or ``sby`` runs its proof instead of
+its test. ``dv/mutants/results.tsv`` holds the verdicts summarized below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Unit
+     - Test
+     - Result
+   * - M01 to M30
+     - common, host, dma, tbcrc, ldrr, ldctl, ldcore
+     - each unit's own
+     - 26 caught, M05 and M06 proved equivalent by eqy, M18 and M30 waived as
+       equivalent with the reasons in ``dv/mutants/waivers.tsv``
+   * - M31 to M34
+     - ``sfec_harq``
+     - ``test-harq``
+     - M31 and M34 caught, M32 proved equivalent by eqy, M33 proved unobservable by
+       SymbiYosys (``make formal-m33``)
+   * - M35 to M42
+     - ``sfec_ldenc``, encode side of ``sfec_tbcrc``
+     - M35 ``test-top-enc-bounds``, M36 ``test-top-enc-cpl-hold``, the others
+       ``test-top-enc-short``
+     - M35 to M37 and M39 to M42 caught, M38 proved equivalent by eqy
+   * - M43 to M46
+     - ``sfec_pfront``
+     - ``test-top-pdec-mix``
+     - all four caught, M44 by an assertion of ``sfec_pfront_chk``
+   * - M47 to M50
+     - ``sfec_pscl``
+     - ``test-pscl``
+     - all four caught
+   * - M51 to M54
+     - ``sfec_penc``
+     - ``test-top-penc-mix``
+     - all four caught
+
+The line of M23 was rewritten by a later change to the read-out of ``sfec_ldctl``.
+Its row carries the same operator on the rewritten line rather than a newly drawn one.
+
+The M33 proof checks by machine that the pack register feeds only itself and the pack
+data and is cleared before any pack beat. That ``sfec_harq`` takes the pack data only
+with its valid is argued, not proved.
+
+HARQ ordering results
+---------------------
+
+Three top-level tests check outcomes that the interface specification leaves to the
+order of events.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Required
+     - Result
+   * - ``test-top-harq-clear-flight``, ``HARQ_CTRL[0]`` written before fetch, during
+       decode and during write-back of combining and write-back jobs, B responses held
+     - the interface specification's results
+     - every job's status and data as specified
+   * - ``test-top-harq-tag-wrap``, HARQ write-back decided in the cycle after an older
+       overlapping entry is released, 40 offsets, job tags wrapping
+     - no hang, the model's results
+     - passes (design review H-4)
+   * - ``test-top-harq-sticky-order``, a retransmission on another process rung
+       before the job that sets the sticky flag completed, then after a ``sync``, then
+       after ``HARQ_CTRL[0]``
+     - either result, then HARQ_DEP, then combining
+     - combined (checked against the model without the flag), HARQ_DEP, combined
+
+Reference implementations
+-------------------------
+
+Expected values come from these references, all at test time:
+
+- py3gpp 0.6.0 gives the constant tables, every CRC, LDPC segmentation, encoding and
+  rate matching, polar encoding with the input interleaver, polar rate matching and
+  recovery with repetition, and the LDPC floating-point decoder of the BLER curves.
+- py3gpp has no DCI encoder, no mother-code-size rule, no pre-frozen set, no PC bits,
+  no puncturing or shortening and no triangular channel interleaver. The generators
+  build these steps from TS 38.212 on py3gpp's tables (``dv/tests/encode_image.py``,
+  ``dv/tests/polar_image.py``) and say so where they do.
+- sionna-no-rt is the nearest served package with a 5G polar encoder and a
+  floating-point SCL decoder. We do not use it, because it pulls several gigabytes of
+  torch and CUDA packages, and the floating-point SCL decoder of the UCI BLER
+  comparison is our own NumPy code (``dv/unit/model/bler_polar.py``).
+- Noise comes from NumPy with fixed seeds. Every other expected value comes from the
+  C++ reference model in ``dv/model``.
+
+py3gpp 0.6.0 has four defects that the test generators work around, and they say so
+where they do:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - Defect
+     - Work-around
+   * - ``nrLDPCEncode``
+     - fails for BG2 with Z ≤ 64, where it derives the submatrix width from K = 10Z
+       instead of B
+     - py3gpp's own row-by-row encoder with the lifting set of Z
+       (``dv/unit/model/chain.py``)
+   * - ``nrRateMatchLDPC``
+     - takes one layer and no limited Ncb
+     - py3gpp's per-block step ``_rateMatch`` with the E_r, k0 and Ncb that the script
+       computes from the specification
+   * - ``nrRateRecoverLDPC``
+     - fails when E is a multiple of the buffer length
+     - ``test-ldrr`` compares with it only where it runs, and checks the other cases
+       against the model
+   * - ``nrCRCEncode``
+     - too slow for blocks over 20,000 bits, because its time is quadratic in the
+       length
+     - a table-driven CRC, checked against ``nrCRCEncode`` on a prefix
