@@ -816,6 +816,13 @@ overlaps its own, so a job whose writes are acknowledged first never overtakes a
 older job on the same process. The combining check of a job sees the effects of
 every earlier overlapping write-back job and of no later one.
 
+When a job has written every beat of its write-back, its decision takes effect 4
+cycles after the cycle in which the B response of its last HARQ write is taken on the
+memory port (BVALID and BREADY high with BID 1), or at most 5 cycles after the last
+decision of an earlier overlapping write-back job takes effect, if that is later.
+Decisions take effect one at a time, so each decision of another write-back job that
+takes effect in between can add at most 5 cycles to this.
+
 A poisoning adds the job's region to the table. A clean job removes what its region
 covers:
 
