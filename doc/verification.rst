@@ -403,8 +403,10 @@ apart with a bound taken from the ports:
   ``test-top-throughput`` they allow less than 9,500, so the window is long enough
   that the two cannot meet.
 
-The README gives the rise in each window. We have not run a design whose counter
-includes the wait, so its failure is argued here, not shown.
+The README gives the rise in each window. Planted fault M55 makes the counters count
+the wait, and the test fails on it in the first window with a rise of 24,013 cycles
+against a bound of 11,463. The bound is higher than the clean run's because the wait
+also raises the mean to 1,146 cycles a block (``make mutant-M55``).
 
 The memory profiles are:
 
@@ -654,8 +656,10 @@ the run. A failed assertion or the testbench's cycle watchdog is a kill.
 Planted faults in the top-level harness
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Sixteen rows name a top-level test, because ``sfec_ldenc``, ``sfec_pfront``,
-``sfec_penc`` and the encode side of ``sfec_tbcrc`` have no testbench of their own.
+Seventeen rows name a top-level test. Sixteen of them do because ``sfec_ldenc``,
+``sfec_pfront``, ``sfec_penc`` and the encode side of ``sfec_tbcrc`` have no
+testbench of their own, and M55 because the check it is placed for runs at the top
+level.
 The top-level tests themselves are short (``test-top-enc-bounds``,
 ``test-top-enc-cpl-hold``, ``test-top-pdec-mix`` and ``test-top-penc-mix`` take 5 to
 13 processor-seconds with coverage), but a clean build of the full top with CI's flags
@@ -753,6 +757,14 @@ in control logic, for ``sfec_harq`` (M31 to M34), ``sfec_ldenc`` (M35 to M38), t
 encode side of ``sfec_tbcrc`` (M39 to M42, drawn with ``--files``), ``sfec_pfront``
 (M43 to M46), ``sfec_pscl`` (M47 to M50) and ``sfec_penc`` (M51 to M54).
 ``dv/mutants/results.tsv`` records the verdict of each row from its last run.
+
+M55 was placed by hand, unlike the rows drawn with ``shuf``, to show that the stall
+check of ``test-top-throughput-stall`` can fail. It feeds the busy counters from the
+engines' busy state instead of their working state in ``sfec_ldctl``, so they also
+count the cycles in which a decoded block waits for room in the output buffer (see
+Engine busy under write stalls). Without coverage and with the compiler cache
+filled, ``make mutant-M55`` took 147 seconds on three cores, and the clean run of
+``make test-top-throughput-stall`` 39.
 
 Formal proofs
 -------------
