@@ -821,7 +821,9 @@ cycles after the cycle in which the B response of its last HARQ write is taken o
 memory port (BVALID and BREADY high with BID 1), or at most 5 cycles after the last
 decision of an earlier overlapping write-back job takes effect, if that is later.
 Decisions take effect one at a time, so each decision of another write-back job that
-takes effect in between can add at most 5 cycles to this.
+takes effect in between can add at most 5 cycles to this. A write-back job that
+writes nothing, or whose later bursts were dropped after a write error, decides after
+the error response that caused it and before its completion record is written.
 
 A poisoning adds the job's region to the table. A clean job removes what its region
 covers:
