@@ -2,7 +2,9 @@
 module sfec_tbcrc
   import sfec_pkg::*;
   import sfec_tbcrc_pkg::*;
-(
+#(
+    parameter int unsigned Lanes = NumLanes
+) (
     input logic                 clk,
     input logic                 rst_n,
           sfec_desc_if.sink     desc,
@@ -56,7 +58,9 @@ module sfec_tbcrc
   job_tag_t                          block_written_job;
 
   // PLANNER
-  sfec_tbcrc_plan u_plan (
+  sfec_tbcrc_plan #(
+      .Lanes(Lanes)
+  ) u_plan (
       .clk              (clk),
       .rst_n            (rst_n),
       .desc             (desc),

@@ -3,7 +3,9 @@ module sfec_tbcrc_plan
   import sfec_pkg::*;
   import sfec_tables_pkg::*;
   import sfec_tbcrc_pkg::*;
-(
+#(
+    parameter int unsigned Lanes = NumLanes
+) (
     input  logic                               clk,
     input  logic                               rst_n,
            sfec_desc_if.sink                   desc,
@@ -306,6 +308,16 @@ module sfec_tbcrc_plan
     end
   end
 
+  // ENGINE WIDTH
+  // A build with fewer lanes than the largest Z rejects the sizes its engines cannot hold
+  logic z_too_wide;
+
+  if (Lanes < LiftingSize[NumLiftingSizes-1]) begin : g_z_limit
+    assign z_too_wide = (z_q > ZWidth'(Lanes));
+  end else begin : g_z_full
+    assign z_too_wide = 1'b0;
+  end
+
   // LIMITED BUFFER
   logic limited_check;
 
@@ -510,8 +522,8 @@ module sfec_tbcrc_plan
           end
         end
         PLAN_NCB: begin
-          state_d = (limited_check && (nref_q <= NumWidth'(filler_end_q))) ? PLAN_REJECT :
-            PLAN_SPAN_CHECK;
+          state_d = (z_too_wide || (limited_check && (nref_q <= NumWidth'(filler_end_q)))) ?
+            PLAN_REJECT : PLAN_SPAN_CHECK;
         end
         PLAN_SPAN_CHECK: begin
           state_d = (combine_q && (harq_span_q > 16'(ncb_q))) ? PLAN_REJECT : PLAN_DIV_SYMBOLS;

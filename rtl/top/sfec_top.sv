@@ -186,7 +186,9 @@ module sfec_top
   );
 
   // LDPC DECODE PATH
-  sfec_tbcrc u_tbcrc (
+  sfec_tbcrc #(
+      .Lanes(Lanes)
+  ) u_tbcrc (
       .clk       (clk),
       .rst_n     (rst_n),
       .desc      (desc_dec),
