@@ -4,7 +4,9 @@ module sfec_pfront
   import sfec_tables_pkg::*;
   import sfec_polar_pkg::*;
   import sfec_pfront_pkg::*;
-(
+#(
+    parameter int unsigned PsclMaxLog2N = PolarMaxLog2N  // largest code of the list decoder
+) (
     input logic                 clk,
     input logic                 rst_n,
           sfec_desc_if.sink     desc,
@@ -24,6 +26,11 @@ module sfec_pfront
   localparam int unsigned ShortCrcBits = 6;
   localparam int unsigned LongCrcBits = 11;
   localparam int unsigned ParityBits = 3;
+  localparam int unsigned DecoderMaxN = 1 << PsclMaxLog2N;
+
+  if (PsclMaxLog2N > PolarMaxLog2N || PsclMaxLog2N < PolarMinLog2N) begin : g_size_check
+    $error("PsclMaxLog2N must lie between %0d and %0d", PolarMinLog2N, PolarMaxLog2N);
+  end
 
   typedef enum logic [2:0] {
     PLAN_IDLE,
@@ -73,6 +80,7 @@ module sfec_pfront
   logic     [PolarPosWidth-1:0] k;
   polar_e_t                     segment_e;
   logic                         invalid;
+  logic                         mother_too_large;
 
   assign two_segments = (payload_q >= PayloadWidth'(SplitPayload))
       || ((payload_q >= PayloadWidth'(SplitPayloadLong)) && (coded_q >= polar_e_t'(SplitCodedBits)));
@@ -83,7 +91,27 @@ module sfec_pfront
   assign invalid = (payload_q < PayloadWidth'(PayloadMin))
       || (payload_q > PayloadWidth'(PolarPayloadMax))
       || ((PolarEWidth + 1)'(segment_e) <
-          (PolarEWidth + 1)'(k) + (PolarEWidth + 1)'(parity ? ParityBits : 0));
+          (PolarEWidth + 1)'(k) + (PolarEWidth + 1)'(parity ? ParityBits : 0))
+      || mother_too_large;
+
+  // LIST DECODER SIZE
+  // N of TS 38.212 section 5.3.1 exceeds the decoder's largest code when n1 and n2 both do.
+  // n2 does for K above an eighth of that size, and n1 for E above it, unless E is within
+  // 9/8 of it and K/E is below 9/16.
+  if (PsclMaxLog2N < PolarMaxLog2N) begin : g_size_limit
+    localparam int unsigned ProductWidth = PolarEWidth + 4;
+
+    logic [ProductWidth-1:0] k_times16;
+    logic [ProductWidth-1:0] e_times9;
+
+    assign k_times16 = ProductWidth'(k) << 4;
+    assign e_times9 = (ProductWidth'(segment_e) << 3) + ProductWidth'(segment_e);
+    assign mother_too_large = (k > PolarPosWidth'(DecoderMaxN / 8))
+        && (segment_e > polar_e_t'(DecoderMaxN))
+        && !((segment_e <= polar_e_t'(9 * DecoderMaxN / 8)) && (k_times16 < e_times9));
+  end else begin : g_size_full
+    assign mother_too_large = 1'b0;
+  end
 
   pfront_job_t job_q;
   logic        parity_q;

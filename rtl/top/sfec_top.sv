@@ -272,7 +272,9 @@ module sfec_top
   );
 
   // POLAR DECODE PATH
-  sfec_pfront u_pfront (
+  sfec_pfront #(
+      .PsclMaxLog2N(PsclMaxLog2N)
+  ) u_pfront (
       .clk      (clk),
       .rst_n    (rst_n),
       .desc     (desc_pdec),
