@@ -60,6 +60,12 @@ module sfec_top
     output logic  [      NumRings-1:0] irq
 );
 
+  // SIZE CHECKS
+  // The list decoder checks its own sizes
+  if (Lanes % GroupLanes != 0 || Lanes < GroupLanes || Lanes > NumLanes) begin : g_lanes_check
+    $error("Lanes must be a multiple of %0d from %0d to %0d", GroupLanes, GroupLanes, NumLanes);
+  end
+
   // REGISTER PORT
   sfec_axil_if axil ();
 
