@@ -166,7 +166,10 @@ sfec_tbcrc
   span and write-back, and Rows and decoding. Its divisions share one 24-bit
   restoring divider with four quotient bits a cycle, at most seven per TB of six
   cycles each. ``sfec_tbcrc_lift``
-  finds Z by comparing K' with Kb times every lifting size at once.
+  finds Z by comparing K' with Kb times every lifting size at once. A build with
+  fewer than 384 lanes also rejects a Z above ``Lanes`` (interface specification,
+  Build sizes). That compare on the chosen Z joins the limited-buffer check in the
+  Ncb cycle, and the shipped build leaves it out at elaboration.
 - Command emitter (``sfec_tbcrc_emit``). It walks the blocks of the planned TB, one
   command a cycle, stepping the LLR address by E and the HARQ address by the
   stride. It sets ``skip`` and ``abort`` on commands of a job already in error.
@@ -528,7 +531,11 @@ payload and completes the jobs in ring order.
 Flow of a job
 ~~~~~~~~~~~~~
 
-#. The descriptor is checked and split as the interface specification states. A job
+#. The descriptor is checked and split as the interface specification states. A build
+   with ``PsclMaxLog2N`` below 10 also rejects a job whose N would exceed
+   2^\ ``PsclMaxLog2N``. N is not built yet, so the check works from n1 and n2 of
+   TS 38.212 section 5.3.1. N is too large when K_r is above an eighth of that size
+   and E_r above it, unless E_r is within 9/8 of it and 16K_r < 9E_r. A job
    record (cookie, index, A, A'/C, K_r, output address, error flags) enters a
    4-entry queue toward the writer side at once, so an INVALID_PARAM or FETCH_ERROR job
    keeps its ring position without touching memory.
