@@ -60,6 +60,12 @@ module sfec_top
     output logic  [      NumRings-1:0] irq
 );
 
+  // SIZE CHECKS
+  // The list decoder checks its own sizes
+  if (Lanes % GroupLanes != 0 || Lanes < GroupLanes || Lanes > NumLanes) begin : g_lanes_check
+    $error("Lanes must be a multiple of %0d from %0d to %0d", GroupLanes, GroupLanes, NumLanes);
+  end
+
   // REGISTER PORT
   sfec_axil_if axil ();
 
@@ -186,7 +192,9 @@ module sfec_top
   );
 
   // LDPC DECODE PATH
-  sfec_tbcrc u_tbcrc (
+  sfec_tbcrc #(
+      .Lanes(Lanes)
+  ) u_tbcrc (
       .clk       (clk),
       .rst_n     (rst_n),
       .desc      (desc_dec),
@@ -270,7 +278,9 @@ module sfec_top
   );
 
   // POLAR DECODE PATH
-  sfec_pfront u_pfront (
+  sfec_pfront #(
+      .PsclMaxLog2N(PsclMaxLog2N)
+  ) u_pfront (
       .clk      (clk),
       .rst_n    (rst_n),
       .desc     (desc_pdec),
