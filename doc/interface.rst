@@ -95,11 +95,11 @@ build behaves exactly as the shipped one except in the three rules after the tab
    * - ``PsclMaxLog2N``
      - 10
      - 7 to 10, and at least log2(``PsclLanes``) + 2
-     - largest mother code of the list decoder, N = 2^``PsclMaxLog2N``
+     - largest mother code of the list decoder, N = 2^\ ``PsclMaxLog2N``
 
 - An LDPC decode job whose lifting size Z is above ``Lanes`` completes with
   INVALID_PARAM (LDPC decode job, Descriptor checks).
-- A polar decode job whose mother code N is above 2^``PsclMaxLog2N`` completes with
+- A polar decode job whose mother code N is above 2^\ ``PsclMaxLog2N`` completes with
   INVALID_PARAM (Polar decode job, Segmentation and code construction).
 - A rate-1 node has at most min(64, ``PsclLanes``) positions (Successive-cancellation
   list decoding).
@@ -731,7 +731,7 @@ slot, when any of these holds:
   systematic part);
 - ``harq_combine`` is set and ``harq_span`` exceeds Ncb;
 - ``harq_combine`` or ``harq_writeback`` is set and ``harq_addr`` is not 64-byte
-  aligned.
+  aligned;
 - Z is above the build's ``Lanes`` (Build sizes).
 
 Segmentation and rate matching
@@ -971,7 +971,7 @@ Segmentation and code construction
 
 A job completes with INVALID_PARAM, touching no memory but its completion slot, when
 A is below 12 or above 1,706, when a segment has E_r < K_r + n_PC, or when N is above
-2^``PsclMaxLog2N`` of the build (Build sizes).
+2^\ ``PsclMaxLog2N`` of the build (Build sizes).
 
 Rate recovery
 ~~~~~~~~~~~~~
@@ -998,7 +998,7 @@ A node of size 2m with LLRs α_0 to α_2m−1 gives its left child
 right child α_r,i = g(α_i, α_i+m, β_l,i), for i below m. The node's partial sums are
 β_i = β_l,i XOR β_r,i and β_i+m = β_r,i. The root has size N and α_j = λ_j.
 
-- f(a, b) has magnitude min(|a|, |b|) and is negative when exactly one of a and b is
+- f(a, b) has magnitude min(\|a\|, \|b\|) and is negative when exactly one of a and b is
   negative (a zero magnitude gives 0).
 - g(a, b, 0) = sat(b + a) and g(a, b, 1) = sat(b − a).
 
@@ -1018,17 +1018,17 @@ Each path has a metric. Decoding starts with one path, numbered 0, with metric 0
 decision that differs from the hard decision of its LLR adds the LLR's magnitude to
 the metric.
 
-- Frozen leaf and rate-0 node: every bit is 0. Every path adds the sum of |α_i| over
+- Frozen leaf and rate-0 node: every bit is 0. Every path adds the sum of \|α_i\| over
   the node's negative α_i.
-- PC leaf: every path takes its PC register's bit (below) and adds |α| when that bit
+- PC leaf: every path takes its PC register's bit (below) and adds \|α\| when that bit
   differs from h. Paths are not forked.
 - Information leaf: each of the P current paths forks into candidates for u = 0 and
-  u = 1, numbered 2p + u for path p, the one that differs from h adding |α|.
+  u = 1, numbered 2p + u for path p, the one that differs from h adding \|α\|.
 - Rate-1 node of size m: each path takes β_i = h(α_i) with no cost. It then orders
-  its positions by increasing |α_i|, lower i first on equal magnitudes, and for
+  its positions by increasing \|α_i\|, lower i first on equal magnitudes, and for
   step t = 0 to min(7, m) − 1 every current path forks into candidate 2p (keep)
   and candidate 2p + 1, which flips β at the path's t-th position of that order and
-  adds its |α|. A path created at step t keeps its parent's order for later steps.
+  adds its \|α\|. A path created at step t keeps its parent's order for later steps.
 
 After each fork the 2P candidates are ranked by metric, lower candidate number first
 on equal metrics. The first min(2P, 8) survive and become paths 0 to min(2P, 8) − 1
