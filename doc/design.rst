@@ -484,7 +484,7 @@ The write path is counted from the cycle w of the write decision:
   rows of 1,088 bits.
 - Q buffer. Each 32-lane group has its own RAM of 57 words (three layers of 19
   circulants) of 288 bits.
-- Group RAMs (``sfec_ldcore_group_ram``). The banks, the check-node store and the Q
+- Group RAMs (``sfec_ram_1r1w_group``). The banks, the check-node store and the Q
   buffer are built of one RAM per 32-lane group, and every input of a group's RAM is
   registered on the falling clock edge next to its tiles. A read or write still takes
   place at the rising edge it had without the registers, so the cycle counts above
@@ -992,7 +992,9 @@ Common blocks
   2 µm halo and a fixed charge per macro. Read data appear the cycle after the read
   and hold until the next read. A read of the word written in the same edge returns
   the old word. The macro simulation models in ``rtl/common/macros`` are left out of
-  synthesis.
+  synthesis. ``sfec_ram_1r1w_group`` is one group of a wide ``sfec_ram_1r1w`` with its
+  inputs registered on the falling edge, for memories whose tiles would otherwise
+  share one set of driving flops.
 - ``sfec_fifo`` is a first-word fall-through FIFO of flops. ``sfec_ram_fifo`` keeps
   its entries in an ``sfec_ram_1r1w`` with a three-entry flop head, so it streams one
   entry a cycle. ``sfec_skid`` is a registered slice with a skid entry.

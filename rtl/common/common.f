@@ -1,5 +1,6 @@
 rtl/common/sfec_crc_pkg.sv
 rtl/common/sfec_ram_1r1w.sv
+rtl/common/sfec_ram_1r1w_group.sv
 rtl/common/sfec_ram_1p.sv
 rtl/common/sfec_fifo.sv
 rtl/common/sfec_ram_fifo.sv

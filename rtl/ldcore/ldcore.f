@@ -1,5 +1,4 @@
 rtl/ldcore/sfec_ldcore_shifter.sv
-rtl/ldcore/sfec_ldcore_group_ram.sv
 rtl/ldcore/sfec_ldcore_bank.sv
 rtl/ldcore/sfec_ldcore_store.sv
 rtl/ldcore/sfec_ldcore_cnu.sv

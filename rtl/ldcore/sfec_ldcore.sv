@@ -211,7 +211,7 @@ module sfec_ldcore
 
     logic [QGroupBits-1:0] group_read_data;
 
-    sfec_ldcore_group_ram #(
+    sfec_ram_1r1w_group #(
         .Width(QGroupBits),
         .Depth(NumSlots * MaxDegree)
     ) u_ram (

@@ -58,7 +58,7 @@ module sfec_ldcore_bank
       end
     end
 
-    sfec_ldcore_group_ram #(
+    sfec_ram_1r1w_group #(
         .Width(GroupBits),
         .Depth(MaxColumns)
     ) u_ram (

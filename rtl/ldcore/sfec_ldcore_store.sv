@@ -26,7 +26,7 @@ module sfec_ldcore_store
 
     logic [GroupBits-1:0] group_read_data;
 
-    sfec_ldcore_group_ram #(
+    sfec_ram_1r1w_group #(
         .Width(GroupBits),
         .Depth(MaxRows)
     ) u_ram (

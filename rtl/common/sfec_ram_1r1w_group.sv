@@ -1,5 +1,5 @@
-// RAM of one 32-lane group of an engine, with its inputs registered beside its tiles.
-module sfec_ldcore_group_ram #(
+// One group of a wide 1R1W memory, with its inputs registered beside its tiles.
+module sfec_ram_1r1w_group #(
     parameter  int unsigned Width     = 256,
     parameter  int unsigned Depth     = 64,
     localparam int unsigned AddrWidth = $clog2(Depth)
@@ -24,8 +24,8 @@ module sfec_ldcore_group_ram #(
   // Every macro input is registered on the falling edge beside the group's tiles. The
   // half cycle covers the late macro clock at the hold check, and the access still takes
   // place at the rising edge it had without these registers. The enable and address flops
-  // are kept, because synthesis would merge those of all groups into one driving every
-  // tile.
+  // are kept, because synthesis would merge those of all groups of a memory into one
+  // driving every tile.
   (* keep *)
   always_ff @(negedge clk) begin
     if (!rst_n) begin
