@@ -10,11 +10,20 @@ module sfec_dma_arbiter #(
 );
 
   logic [Width-1:0] after_last_q;
-  logic [Width-1:0] masked;
+  logic [Width-1:0] ahead        [Width];
 
-  // Requests after the last winner come first, then the rest from the bottom
-  assign masked = request & after_last_q;
-  assign grant  = (masked != '0) ? masked & (~masked + 1'b1) : request & (~request + 1'b1);
+  // Requests after the last winner come first, then the rest from the bottom. The order
+  // of every two requesters follows from the last winner alone, which keeps a late
+  // request a few gates from the grant.
+  always_comb begin
+    for (int unsigned c = 0; c < Width; c++) begin
+      for (int unsigned other = 0; other < Width; other++) begin
+        ahead[c][other] = (after_last_q[other] && !after_last_q[c])
+            || (after_last_q[other] == after_last_q[c] && other < c);
+      end
+      grant[c] = request[c] && ((request & ahead[c]) == '0);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
