@@ -125,6 +125,14 @@ Read engine (``sfec_dma_read``):
   second round-robin arbiter reads beats back for clients that have room in their
   two-entry output register. A beat reaches its client four cycles after its R
   handshake at the earliest.
+- The slot buffer is built of eight groups (``sfec_ram_1r1w_group``), one for each
+  64-bit column of four tiles. Every group registers its write and read inputs on the
+  falling clock edge beside its tiles, as the group RAMs of the LDPC engine do, so no
+  flop drives more than four macro pins and the pins get half a cycle of hold margin
+  against the late macro clock. Accesses keep their rising edges, and the timing at
+  the ports is unchanged. The read address has only half a cycle after the client
+  ready, so each client's next buffer address is formed ahead of the return grant,
+  and the arbiter takes the order of every two clients from its last grant alone.
 
 .. list-table::
    :header-rows: 1
@@ -1025,8 +1033,8 @@ words at 384 lanes.
      - Instances x width x depth
      - Macro, tiles per instance
    * - DMA read slots (``sfec_dma_read``)
-     - 1 x 512 x 512
-     - fakeregfile_128x64, 32
+     - 8 (column groups) x 64 x 512
+     - fakeregfile_128x64, 4
    * - descriptor queues (``sfec_host_queue``)
      - 1 x 385 x 32
      - fakeregfile_32x46, 9

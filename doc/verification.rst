@@ -568,8 +568,9 @@ from ``sfec_chk_ring_order``.
        beats and RLAST matching an outstanding AR of the ID, W after its AW with WLAST
        in place, B only for a written burst, at most 32 reads and 32 writes
        outstanding, free and held slots adding up to 32 with the free ones covering
-       every unused floor, caps kept, errored beats zero, no write client passed over
-       without bound, HARQ reads never overlapping an unacknowledged HARQ write
+       every unused floor, caps kept, errored beats zero, at most one client granted
+       by each read arbiter, no write client passed over without bound, HARQ reads
+       never overlapping an unacknowledged HARQ write
    * - ``sfec_tbcrc_chk``
      - ports quiet in reset, every descriptor completed once and in order,
        FETCH_ERROR exactly for failed fetches, commands of a TB from block 0 in order,
@@ -826,15 +827,20 @@ bounded proof (BMC) covers only traces of its depth from reset.
        beat) and LAST on the burst's last beat. No burst is returned that was not
        requested. While a client holds beats taken from R and keeps its ready high, it
        receives one within five cycles.
-     - bounded, 14 cycles from reset (BMC). The covers reach all four slots held at
-       step 7 and each client's second burst at step 11, but a client's fifth burst,
-       which reuses a slot-order entry, is not reached within 15 steps. The bound
-       therefore does not cover every slot state. PDR ran 20 minutes, 15 minutes with
-       two slots and 10 minutes with one client and two slots, without a result.
-       k-induction of depth 8 at two slots fails on the order property, because the
-       wrapper ties no state of the design to its scoreboard. At two slots the covers
-       reach a client's second burst at step 15, and each BMC step from step 13 on
-       takes about three times as long as the one before.
+     - bounded, 14 cycles from reset (BMC). The slot buffer registers its inputs on
+       the falling edge, so this job models both clock edges, two solver steps a cycle
+       (28 steps for the BMC, 24 for the covers). The wrapper's clock toggles on every
+       step and its free inputs change only with a rising edge. The covers reach all
+       four slots held in cycle 7 and each client's second burst in cycle 11, but a
+       client's fifth burst, which reuses a slot-order entry, is not reached within 15
+       cycles. The bound therefore does not cover every slot state. The BMC took 2.0
+       minutes and the covers 2.5 minutes. The attempts that follow ran on the
+       earlier model of one step a cycle. PDR ran 20 minutes, 15 minutes with two
+       slots and 10 minutes with one client and two slots, without a result. k-induction of
+       depth 8 at two slots fails on the order property, because the wrapper ties no
+       state of the design to its scoreboard. At two slots the covers reach a client's
+       second burst in cycle 15, and each BMC step from cycle 13 on takes about three
+       times as long as the one before.
 
    * - ``formal-harq``
      - ``sfec_harq`` at full size, fed by a planner and rate recovery with jobs of one

@@ -18,7 +18,8 @@ FORMAL_SIM_fifo3      := -GDesign='"fifo"' -GDepth=3 $(FORMAL_FIFO_FILES)
 FORMAL_SIM_fifo4      := -GDesign='"fifo"' -GDepth=4 $(FORMAL_FIFO_FILES)
 FORMAL_SIM_skid       := -GDesign='"skid"' -GDepth=2 $(FORMAL_FIFO_FILES)
 FORMAL_SIM_ram_fifo   := -GDesign='"ram_fifo"' -GDepth=4 -GCapacity=7 -GMaxWait=2 $(FORMAL_FIFO_FILES)
-FORMAL_SIM_dma_read   := rtl/pkg/sfec_pkg.sv rtl/common/sfec_ram_1r1w.sv rtl/common/sfec_skid.sv \
+FORMAL_SIM_dma_read   := rtl/pkg/sfec_pkg.sv rtl/common/sfec_ram_1r1w.sv rtl/common/sfec_ram_1r1w_group.sv \
+  rtl/common/sfec_skid.sv \
   rtl/common/macros/fakeregfile_128x64.sv rtl/common/macros/fakeregfile_64x64.sv \
   rtl/common/macros/fakeregfile_32x46.sv rtl/dma/sfec_dma_arbiter.sv rtl/dma/sfec_dma_read.sv \
   dv/formal/sfec_dma_read_formal.sv

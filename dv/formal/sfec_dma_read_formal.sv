@@ -7,6 +7,9 @@ module sfec_dma_read_formal
     parameter int unsigned NumSlots   = 4
 ) (
     input logic        clk,
+`ifdef FORMAL
+    input logic        formal_step,
+`endif
     input logic        rst_n,
     input logic [63:0] free,
     input logic [31:0] choice
@@ -141,6 +144,31 @@ module sfec_dma_read_formal
 `ifdef FORMAL
   always_ff @(posedge clk) begin
     if (rst_n && !start_q) cover (u_dut.free_count_q == '0 && r_valid);
+  end
+
+  // CLOCK
+  // The slot buffer registers its inputs on the falling edge, so the model has both
+  // edges. Each formal step is a half cycle, and the inputs change only at a rising edge.
+  // The registers below run on formal_step, which the script binds to the global clock.
+  logic        clk_last_q;
+  logic        rst_n_last_q;
+  logic [63:0] free_last_q;
+  logic [31:0] choice_last_q;
+
+  always_ff @(posedge formal_step) begin
+    clk_last_q    <= clk;
+    rst_n_last_q  <= rst_n;
+    free_last_q   <= free;
+    choice_last_q <= choice;
+  end
+
+  always_comb begin
+    assume (clk != clk_last_q);
+    if (!clk) begin
+      assume (rst_n == rst_n_last_q);
+      assume (free == free_last_q);
+      assume (choice == choice_last_q);
+    end
   end
 `endif
 

@@ -8,22 +8,24 @@ module sfec_dma_chk
     parameter int unsigned MaxWrites = 32,
     localparam int unsigned CountWidth = $clog2(NumSlots + 1)
 ) (
-    input logic                               clk,
-    input logic                               rst_n,
-          sfec_axi_if.master                  axi,
-          sfec_dma_rd_if.dma                  rd_host,
-          sfec_dma_rd_if.dma                  rd_llr,
-          sfec_dma_rd_if.dma                  rd_harq,
-          sfec_dma_rd_if.dma                  rd_enc,
-          sfec_dma_rd_if.dma                  rd_polar,
-          sfec_dma_wr_if.dma                  wr_host,
-          sfec_dma_wr_if.dma                  wr_harq,
-          sfec_dma_wr_if.dma                  wr_payload,
-          sfec_dma_wr_if.dma                  wr_enc,
-          sfec_dma_wr_if.dma                  wr_pdec,
-          sfec_dma_wr_if.dma                  wr_penc,
-    input logic              [  NumSlots-1:0] slot_free,
-    input logic              [CountWidth-1:0] slots_held[NumReadClients]
+    input logic                                   clk,
+    input logic                                   rst_n,
+          sfec_axi_if.master                      axi,
+          sfec_dma_rd_if.dma                      rd_host,
+          sfec_dma_rd_if.dma                      rd_llr,
+          sfec_dma_rd_if.dma                      rd_harq,
+          sfec_dma_rd_if.dma                      rd_enc,
+          sfec_dma_rd_if.dma                      rd_polar,
+          sfec_dma_wr_if.dma                      wr_host,
+          sfec_dma_wr_if.dma                      wr_harq,
+          sfec_dma_wr_if.dma                      wr_payload,
+          sfec_dma_wr_if.dma                      wr_enc,
+          sfec_dma_wr_if.dma                      wr_pdec,
+          sfec_dma_wr_if.dma                      wr_penc,
+    input logic              [      NumSlots-1:0] slot_free,
+    input logic              [    CountWidth-1:0] slots_held  [NumReadClients],
+    input logic              [NumReadClients-1:0] issue_grant,
+    input logic              [NumReadClients-1:0] return_grant
 );
 
   localparam int unsigned ListDepth = 64;
@@ -509,6 +511,16 @@ module sfec_dma_chk
   assert property (@(posedge clk) disable iff (!rst_n) floors_covered)
   else $error("free slots no longer cover the unused floors");
 
+  // The slot order is written per granted client, and the buffer read address is an OR
+  // of the granted clients' next addresses, so each arbiter grants one client at most.
+  a_issue_grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(issue_grant))
+  else $error("read issue granted to more than one client");
+
+  a_return_grant_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(return_grant))
+  else $error("buffer read granted to more than one client");
+
   // WRITE CLIENTS
   for (genvar c = 0; c < NumWriteClients; c++) begin : g_write_client
     logic      [BurstLenWidth-1:0] len_list    [ListDepth];
@@ -647,20 +659,22 @@ bind sfec_dma sfec_dma_chk #(
     .SlotCap  (SlotCap),
     .MaxWrites(MaxWrites)
 ) u_dma_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .axi       (axi),
-    .rd_host   (rd_host),
-    .rd_llr    (rd_llr),
-    .rd_harq   (rd_harq),
-    .rd_enc    (rd_enc),
-    .rd_polar  (rd_polar),
-    .wr_host   (wr_host),
-    .wr_harq   (wr_harq),
-    .wr_payload(wr_payload),
-    .wr_enc    (wr_enc),
-    .wr_pdec   (wr_pdec),
-    .wr_penc   (wr_penc),
-    .slot_free (u_read.slot_free_q),
-    .slots_held(u_read.held_q)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .axi         (axi),
+    .rd_host     (rd_host),
+    .rd_llr      (rd_llr),
+    .rd_harq     (rd_harq),
+    .rd_enc      (rd_enc),
+    .rd_polar    (rd_polar),
+    .wr_host     (wr_host),
+    .wr_harq     (wr_harq),
+    .wr_payload  (wr_payload),
+    .wr_enc      (wr_enc),
+    .wr_pdec     (wr_pdec),
+    .wr_penc     (wr_penc),
+    .slot_free   (u_read.slot_free_q),
+    .slots_held  (u_read.held_q),
+    .issue_grant (u_read.issue_grant),
+    .return_grant(u_read.return_grant)
 );

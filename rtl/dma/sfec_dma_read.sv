@@ -36,6 +36,8 @@ module sfec_dma_read
   localparam int unsigned SlotWidth = $clog2(NumSlots);
   localparam int unsigned CountWidth = $clog2(NumSlots + 1);
   localparam int unsigned BufferDepth = NumSlots * MaxBurstBeats;
+  localparam int unsigned BufferGroupBits = 64;  // one column of macros
+  localparam int unsigned BufferGroups = DataWidth / BufferGroupBits;
   localparam int unsigned BufferAddrWidth = SlotWidth + BurstLenWidth;
   localparam int unsigned PendingWidth = BufferAddrWidth + 1;
   localparam int unsigned ArWidth = AxiIdWidth + BeatAddrWidth + BurstLenWidth;
@@ -149,10 +151,10 @@ module sfec_dma_read
   slot_t       return_ptr_q[NumClients];
 
   always_ff @(posedge clk) begin
-    if (issue_fire) begin
-      order_q[issue_client][alloc_ptr_q[issue_client]] <= issue_slot;
-      slot_len_q[issue_slot] <= req_len[issue_client];
+    for (int unsigned c = 0; c < NumClients; c++) begin
+      if (issue_grant[c]) order_q[c][alloc_ptr_q[c]] <= issue_slot;
     end
+    if (issue_fire) slot_len_q[issue_slot] <= req_len[issue_client];
   end
 
   // R CAPTURE
@@ -198,9 +200,13 @@ module sfec_dma_read
   // RETURN ARBITRATION
   // A client may have two beats buffered or in the buffer read, counting the one it
   // takes this cycle, so its output never overflows and runs at one beat a cycle.
+  // The buffer address has half a cycle to reach the falling-edge registers, so the
+  // client ready enters the request last and each client's next address is formed
+  // ahead of the grant.
   logic         [NumClients-1:0]      rsp_spare_free;
-  logic         [NumClients-1:0]      rsp_pop;
   logic         [NumClients-1:0]      in_flight;
+  logic         [NumClients-1:0]      request_room;
+  logic         [NumClients-1:0]      request_on_pop;
   logic         [NumClients-1:0]      return_request;
   logic         [NumClients-1:0]      return_grant;
   logic                               return_fire;
@@ -210,15 +216,18 @@ module sfec_dma_read
   logic                               return_last;
   beat_index_t                        return_beat_q  [NumClients];
   pending_t                           pending_q      [NumClients];
+  buffer_addr_t                       head_addr      [NumClients];
   buffer_addr_t                       return_addr;
 
   logic         [NumClients-1:0][1:0] rsp_held;
 
   always_comb begin
     for (int unsigned c = 0; c < NumClients; c++) begin
-      rsp_pop[c] = rsp_valid[c] && rsp_ready[c];
       rsp_held[c] = 2'(rsp_valid[c]) + 2'(!rsp_spare_free[c]) + 2'(in_flight[c]);
-      return_request[c] = (pending_q[c] != '0) && (rsp_held[c] <= 2'd1 + 2'(rsp_pop[c]));
+      request_room[c] = (pending_q[c] != '0) && (rsp_held[c] <= 2'd1);
+      request_on_pop[c] = (pending_q[c] != '0) && (rsp_held[c] == 2'd2) && rsp_valid[c];
+      return_request[c] = request_room[c] || (request_on_pop[c] && rsp_ready[c]);
+      head_addr[c] = {order_q[c][return_ptr_q[c]], return_beat_q[c]};
     end
   end
 
@@ -234,16 +243,16 @@ module sfec_dma_read
 
   always_comb begin
     return_client = '0;
+    return_addr   = '0;
     for (int unsigned c = 0; c < NumClients; c++) begin
       if (return_grant[c]) return_client = client_t'(c);
+      return_addr = return_addr | (head_addr[c] & {BufferAddrWidth{return_grant[c]}});
     end
   end
 
   assign return_fire = return_grant != '0;
-  assign return_slot = order_q[return_client][return_ptr_q[return_client]];
-  assign return_beat = return_beat_q[return_client];
+  assign {return_slot, return_beat} = return_addr;
   assign return_last = return_beat == slot_len_q[return_slot];
-  assign return_addr = {return_slot, return_beat};
 
   // CLIENT STATE
   always_ff @(posedge clk) begin
@@ -297,18 +306,23 @@ module sfec_dma_read
   buffer_addr_t                   read_addr_q;
   logic                           read_error;
 
-  sfec_ram_1r1w #(
-      .Depth(BufferDepth),
-      .Width(DataWidth)
-  ) u_buffer (
-      .clk  (clk),
-      .we   (fill_fire),
-      .waddr(fill_addr),
-      .wdata(fill_data),
-      .re   (return_fire),
-      .raddr(return_addr),
-      .rdata(buffer_rdata)
-  );
+  // One group per column of tiles, each with its own input registers, so no flop drives
+  // more than four macro pins.
+  for (genvar group = 0; group < BufferGroups; group++) begin : g_buffer
+    sfec_ram_1r1w_group #(
+        .Width(BufferGroupBits),
+        .Depth(BufferDepth)
+    ) u_ram (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .write_enable (fill_fire),
+        .write_address(fill_addr),
+        .write_data   (fill_data[group*BufferGroupBits+:BufferGroupBits]),
+        .read_enable  (return_fire),
+        .read_address (return_addr),
+        .read_data    (buffer_rdata[group*BufferGroupBits+:BufferGroupBits])
+    );
+  end
 
   always_ff @(posedge clk) begin
     if (fill_fire) beat_error_q[fill_addr] <= r_error_q;
