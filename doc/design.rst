@@ -125,6 +125,14 @@ Read engine (``sfec_dma_read``):
   second round-robin arbiter reads beats back for clients that have room in their
   two-entry output register. A beat reaches its client four cycles after its R
   handshake at the earliest.
+- The slot buffer is built of eight groups (``sfec_ram_1r1w_group``), one for each
+  64-bit column of four tiles. Every group registers its write and read inputs on the
+  falling clock edge beside its tiles, as the group RAMs of the LDPC engine do, so no
+  flop drives more than four macro pins and the pins get half a cycle of hold margin
+  against the late macro clock. Accesses keep their rising edges, and the timing at
+  the ports is unchanged. The read address has only half a cycle after the client
+  ready, so each client's next buffer address is formed ahead of the return grant,
+  and the arbiter takes the order of every two clients from its last grant alone.
 
 .. list-table::
    :header-rows: 1
@@ -487,7 +495,7 @@ The write path is counted from the cycle w of the write decision:
   rows of 1,088 bits.
 - Q buffer. Each 32-lane group has its own RAM of 57 words (three layers of 19
   circulants) of 288 bits.
-- Group RAMs (``sfec_ldcore_group_ram``). The banks, the check-node store and the Q
+- Group RAMs (``sfec_ram_1r1w_group``). The banks, the check-node store and the Q
   buffer are built of one RAM per 32-lane group, and every input of a group's RAM is
   registered on the falling clock edge next to its tiles. A read or write still takes
   place at the rising edge it had without the registers, so the cycle counts above
@@ -999,7 +1007,9 @@ Common blocks
   2 µm halo and a fixed charge per macro. Read data appear the cycle after the read
   and hold until the next read. A read of the word written in the same edge returns
   the old word. The macro simulation models in ``rtl/common/macros`` are left out of
-  synthesis.
+  synthesis. ``sfec_ram_1r1w_group`` is one group of a wide ``sfec_ram_1r1w`` with its
+  inputs registered on the falling edge, for memories whose tiles would otherwise
+  share one set of driving flops.
 - ``sfec_fifo`` is a first-word fall-through FIFO of flops. ``sfec_ram_fifo`` keeps
   its entries in an ``sfec_ram_1r1w`` with a three-entry flop head, so it streams one
   entry a cycle. ``sfec_skid`` is a registered slice with a skid entry.
@@ -1030,8 +1040,8 @@ words at 384 lanes.
      - Instances x width x depth
      - Macro, tiles per instance
    * - DMA read slots (``sfec_dma_read``)
-     - 1 x 512 x 512
-     - fakeregfile_128x64, 32
+     - 8 (column groups) x 64 x 512
+     - fakeregfile_128x64, 4
    * - descriptor queues (``sfec_host_queue``)
      - 1 x 385 x 32
      - fakeregfile_32x46, 9
