@@ -966,12 +966,10 @@ after electrical repair, at an output port, and its worst path between registers
 +905.6 ps.
 
 A reduced build takes rate-1 nodes only up to one word, 16 positions, and splits a
-larger all-information node. The specification's decoder takes them up to 64
-positions, and the two can choose different paths, so a reduced build is bit-exact
-only for codes without an all-information node larger than one word (or with PC
-bits). ``make test-pscl-reduced`` runs the unit testbench on such codes, up to
-N = 256, against the same model. The N = 256 code with A = 40 and E = 250 takes 788
-cycles there.
+larger all-information node, as the interface specification sets for such builds
+(Build sizes). ``make test-pscl-reduced`` runs the unit testbench on codes up to
+N = 256, including codes with all-information nodes of 32 and 64 positions, against
+the model configured with the same sizes.
 
 Polar encoder
 -------------
