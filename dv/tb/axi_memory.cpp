@@ -231,6 +231,7 @@ void AxiMemory::sample() {
 
   if (rvalid_ && top->m_axi_rready) {
     ReadBurst& burst = read_queues_[r_id_].front();
+    if (burst.sent == 0 && burst.resp && on_read_error) on_read_error(burst.id, burst.address);
     read_beats++;
     if (++burst.sent == burst.beats) read_queues_[r_id_].pop_front();
     rvalid_ = false;

@@ -75,8 +75,12 @@ Env::Env(int argc, char** argv, const std::string& test, uint64_t seed)
     if (!write && id == 2) job.errors.harq_read = true;
     if (write && id == 1) job.errors.harq_write = true;
     if (write && id == 2) job.errors.payload_write = true;
+    error_owners_[{write, id}].push_back({address, owner});
     sim.note("%s error injected on ID %d at 0x%010llx (%d beats), charged to job %s", write ? "write" : "read", id,
              (unsigned long long)address, beats, job.name.c_str());
+  };
+  axi.on_read_error = [this](int id, uint64_t address) {
+    if (id != 0) error_answered(false, id, address);
   };
   monitor.on_read = [this](int id, uint64_t address, int beats) { read_accepted(id, address, beats); };
   axi.on_write_issue = [this](int id, uint64_t address, int beats) {
@@ -85,7 +89,11 @@ Env::Env(int argc, char** argv, const std::string& test, uint64_t seed)
   };
   axi.on_write_done = [this](const WriteBurst& burst) {
     if (burst.id == 0) completion_write(burst.id, burst.address, burst.resp, false);
-    if (burst.id == 1) harq_log_.push_back(burst);
+    if (burst.id != 0 && burst.resp) error_answered(true, burst.id, burst.address);
+    if (burst.id == 1) {
+      harq_log_.push_back(burst);
+      harq_responses_.push_back({burst.done_cycle, {burst.address, burst.address + 64ull * burst.beats}});
+    }
     encode_write_done(*this, burst);
   };
 }
@@ -275,6 +283,17 @@ int Env::owner_of_error(const ErrorRule& rule, bool write, int id, uint64_t addr
     sim.fail("injected error at 0x%010llx matches %zu in-flight jobs; the test must name its owner",
              (unsigned long long)address, owners.size());
   return owners[0];
+}
+
+void Env::error_answered(bool write, int id, uint64_t address) {
+  auto& queue = error_owners_[{write, id}];
+  for (auto it = queue.begin(); it != queue.end(); ++it) {
+    if (it->first != address) continue;
+    Job& job = *jobs[it->second];
+    if (job.error_response == 0) job.error_response = sim.cycle;
+    queue.erase(it);
+    return;
+  }
 }
 
 // COMPLETION RECORD WRITES
@@ -476,11 +495,12 @@ void Env::settle_harq_reads() {
 // The clear takes effect somewhere between the register write being presented and its
 // response. A combining check lies after the job's descriptor read and after the decision of
 // every earlier write-back job on its region, and before its first HARQ read or, without one,
-// its completion record. A poison decision lies after the job's last HARQ write response and
-// the decisions of earlier write-back jobs on its region, and before the completion record.
-// When every beat of the write-back was acknowledged, the decision follows the last response
-// within kDecisionLag cycles.
-static constexpr uint64_t kDecisionLag = 64;
+// its completion record. A poison decision lies after the decisions of earlier write-back jobs
+// on its region and before the completion record. When every beat of the write-back was
+// acknowledged, it takes effect kDecisionDelay cycles after the last response, or later behind
+// other decisions (decision_bound). Otherwise it follows the job's first error response.
+static constexpr uint64_t kDecisionDelay = 4;
+static constexpr uint64_t kDecisionSpacing = 5;
 
 void Env::clear_poison_table() {
   if (clear_.active) sim.fail("HARQ_CTRL[0] written again before the jobs in flight at the last write completed");
@@ -532,24 +552,94 @@ sfec::HarqState* Env::clear_check_state(Job& job, uint32_t got_status) {
   return &clear_.after;
 }
 
+// Latest cycle in which the decision of a job can take effect when every HARQ beat of it was
+// acknowledged, the last in cycle last_ack. Each decision of another job in the window adds
+// kDecisionSpacing. Decisions are not seen at the ports, so the count takes every other
+// write-back job that can decide in the window: a completed one whose own window meets it, or
+// one in flight with a HARQ write response on its region, after its descriptor read and
+// kDecisionDelay cycles before the window's end, or an error response of its own before that
+// end. It is repeated until the window stops growing. Returns 0 while an older overlapping job
+// is in flight.
+uint64_t Env::decision_bound(const Job& job, uint64_t last_ack, size_t* others) const {
+  auto overlapping = [&](const Job& other) {
+    return other.harq_region.overlaps(job.harq_region.lo, job.harq_region.hi);
+  };
+  auto writes_back = [](const Job& other) {
+    return other.ring == 0 && !other.fetch_error && other.plan.valid && other.plan.desc.harq_writeback;
+  };
+
+  // Older overlapping decisions come first
+  uint64_t base = last_ack + kDecisionDelay, from = last_ack;
+  for (auto& other : jobs)
+    if (other->done && other.get() != &job && writes_back(*other) && other->decides && overlapping(*other)) {
+      base = std::max(base, other->decision_hi + kDecisionSpacing);
+      from = std::max(from, other->decision_lo);
+    }
+  auto ring0 = in_flight_.find(0);
+  if (ring0 != in_flight_.end() && std::count(ring0->second.begin(), ring0->second.end(), &job))
+    for (Job* other : ring0->second) {
+      if (other == &job) break;
+      if (writes_back(*other) && overlapping(*other)) return 0;
+    }
+
+  // Other decisions that can fall in the window
+  uint64_t hi = base;
+  size_t count = 0;
+  for (;;) {
+    auto responded = [&](const Job& other) {
+      for (auto& [cycle, range] : harq_responses_)
+        if (other.fetch_cycle && cycle > other.fetch_cycle && cycle + kDecisionDelay <= hi &&
+            other.harq_region.overlaps(range.lo, range.hi))
+          return true;
+      return false;
+    };
+    size_t found = 0;
+    for (auto& other : jobs) {
+      if (other.get() == &job || !other->posted || !writes_back(*other)) continue;
+      if (other->done) {
+        if (!overlapping(*other) && other->decides && other->decision_hi >= from && other->decision_lo <= hi) found++;
+        continue;
+      }
+      if (overlapping(*other)) continue;
+      if (other->record_cycle && other->record_cycle <= from) continue;
+      if (responded(*other) || (other->error_response && other->error_response < hi)) found++;
+    }
+    if (found == count) break;
+    count = found;
+    hi = base + kDecisionSpacing * count;
+  }
+  if (others) *others = count;
+  return hi;
+}
+
 void Env::clear_decision(Job& job, const sfec::JobResult& result) {
   if (!job.plan.valid || !job.plan.desc.harq_writeback) return;
+  job.decides = result.status != sfec::Status::HarqDep && result.status != sfec::Status::InvalidParam;
   bool acknowledged = job.last_harq_ack != 0;
   for (auto& block : job.harq_beats)
     for (uint8_t state : block) acknowledged = acknowledged && state != Job::BeatNone;
+
+  // A job that wrote only part of its write-back decides after the error that stopped it
   uint64_t lo = job.last_harq_ack ? job.last_harq_ack : job.fetch_cycle;
-  uint64_t hi = acknowledged ? job.last_harq_ack + kDecisionLag : job.record_cycle;
+  if (acknowledged) lo += kDecisionDelay;
+  if (!acknowledged && job.error_response)
+    lo = job.last_harq_ack ? std::min(lo, job.error_response) : job.error_response;
+  size_t others = 0;
+  uint64_t hi = acknowledged ? decision_bound(job, job.last_harq_ack, &others) : job.record_cycle;
+  if (hi == 0) sim.fail("job %s: no bound on its poison decision at completion", job.name.c_str());
   for (auto& other : jobs)
     if (other->done && other.get() != &job && other->ring == 0 && other->plan.valid &&
-        other->plan.desc.harq_writeback && other->harq_region.overlaps(job.harq_region.lo, job.harq_region.hi) &&
-        other->decision_hi != 0) {
+        other->plan.desc.harq_writeback && other->decides &&
+        other->harq_region.overlaps(job.harq_region.lo, job.harq_region.hi))
       lo = std::max(lo, other->decision_lo);
-      hi = std::max(hi, other->decision_hi);
-    }
   if (job.record_cycle) hi = std::min(hi, job.record_cycle);
   job.decision_lo = lo;
   job.decision_hi = hi;
   if (!clear_.active || !clear_.jobs.count(job.id)) return;
+  if (acknowledged)
+    sim.note("job %s: last HARQ write response in cycle %llu, decision in cycles %llu to %llu with %zu other "
+             "decisions counted", job.name.c_str(), (unsigned long long)job.last_harq_ack, (unsigned long long)lo,
+             (unsigned long long)hi, others);
 
   sfec::apply_decision(harq, result);
   if (!result.poisoned && !result.released) return;
@@ -865,6 +955,8 @@ void Env::abandon_in_flight() {
   }
   for (auto& job : jobs) job->errors = {};
   harq_log_.clear();
+  harq_responses_.clear();
+  error_owners_.clear();
   harq_reads_.clear();
   harq_expected_.clear();
   harq_inexact_.clear();

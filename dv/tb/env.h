@@ -36,6 +36,8 @@ struct Job {
   uint64_t last_harq_ack = 0;     // last B response of its HARQ write-back
   uint64_t decision_lo = 0;       // bounds on when its poison decision took effect
   uint64_t decision_hi = 0;
+  bool decides = false;           // write-back job that poisons or is clean
+  uint64_t error_response = 0;    // first error response charged to it
   // Order of its combining check and its decision against a HARQ_CTRL[0] write in flight
   enum ClearOrder : uint8_t { ClearNone, ClearBefore, ClearAfter, ClearUnordered };
   ClearOrder check_order = ClearNone;
@@ -89,6 +91,7 @@ class Env {
   bool clear_pending() const { return clear_.active; }
   uint64_t clear_begin() const { return clear_.begin; }
   uint64_t clear_end() const { return clear_.end; }
+  uint64_t decision_bound(const Job& job, uint64_t last_ack, size_t* others = nullptr) const;
 
   Sim sim;
   sfec::BuildSizes sizes;  // of the design under test, from +lanes, +pscl_lanes and +pscl_max_log2n
@@ -130,6 +133,7 @@ class Env {
   void tally_harq_reads(const Job& job, int status);
   sfec::HarqState* clear_check_state(Job& job, uint32_t got_status);
   void clear_decision(Job& job, const sfec::JobResult& result);
+  void error_answered(bool write, int id, uint64_t address);
 
   std::map<int, std::deque<Job*>> in_flight_;
   std::array<uint16_t, 4> cpl_issued_{};
@@ -138,6 +142,8 @@ class Env {
   uint64_t last_completion_ = 0;
   int sticky_setter_ = -1;  // job whose decision set the model's sticky flag
   std::deque<WriteBurst> harq_log_;  // acknowledged ID 1 bursts no completed job has claimed
+  std::vector<std::pair<uint64_t, Range>> harq_responses_;  // every ID 1 B response, by cycle
+  std::map<std::pair<bool, int>, std::deque<std::pair<uint64_t, int>>> error_owners_;  // per direction and ID
 
   // HARQ reads per beat, against the beats that completed combining jobs were to read
   std::map<uint64_t, uint32_t> harq_reads_;

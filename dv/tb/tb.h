@@ -211,6 +211,7 @@ class AxiMemory : public Agent {
   std::function<void(int id, uint64_t address, int beats)> on_write_issue;
   std::function<void(int id, uint64_t address, int beats)> on_read_issue;
   std::function<void(const WriteBurst& burst)> on_write_done;
+  std::function<void(int id, uint64_t address)> on_read_error;  // first beat of a failed read taken
 
   uint64_t reads = 0;
   uint64_t writes = 0;
