@@ -472,6 +472,41 @@ void test_clear_flight(Env& env) {
   require_status(env, "o3", true);
   env.sim.note("job m3 %s", status(env.job("m3")) == SFEC_STATUS_HARQ_DEP ? "completed HARQ_DEP" : "combined");
 
+  // Round 4: x4 fails on Q4 with its payload response held, and the clear is presented in
+  // the first cycle after the latest one in which the specification lets its poisoning take
+  // effect. The clear must remove that poisoning, so n4 combines.
+  run(env, {"q4"});
+  Job& x4 = env.job("x4");
+  fail_harq_write(env, x4);
+  uint64_t release4 = never;
+  hold(env, out_range(x4), 2, release4);
+  post(env, {"x4"});
+  uint64_t x4_beats = x4.plan.c * ((x4.plan.new_span * 6ull + 511) / 512), x4_acked = 0, x4_ack = 0;
+  env.axi.on_write_done = [&, done_before](const WriteBurst& burst) {
+    if (burst.id == 1 && harq_range(x4).overlaps(burst.address, burst.address + 64ull * burst.beats)) {
+      x4_acked += burst.beats;
+      x4_ack = env.sim.cycle;
+    }
+    done_before(burst);
+  };
+  step_until(env, [&] { return x4_acked >= x4_beats; }, "the last HARQ write response of job x4");
+  uint64_t bound = 0;
+  step_until(env, [&] {
+    bound = env.decision_bound(x4, x4_ack);
+    return bound && env.sim.cycle > bound;
+  }, "the end of job x4's decision window");
+  if (x4.done) env.sim.fail("job x4 completed before the clear; its payload response was not held");
+  env.sim.note("job x4: last HARQ write response in cycle %llu, decision by cycle %llu, clear presented in cycle %llu",
+               (unsigned long long)x4_ack, (unsigned long long)bound, (unsigned long long)env.sim.cycle);
+  env.regs.no_gaps_once = true;
+  env.clear_poison_table();
+  release4 = env.clear_end() + kReleaseDelay;
+  wait_done(env, {"x4"});
+  env.axi.on_write_done = done_before;
+  run(env, {"n4"});
+  require_order(env, x4, Job::ClearNone, Job::ClearBefore);
+  require_status(env, "n4", false);
+
   require_hit(env);
   check_sticky(env, false, "at the end");
   env.finish();
