@@ -359,10 +359,16 @@ jobs, so ``Env`` places each step between bounds it sees at the ports:
   the earlier write-back jobs on its region. It comes before the job's first HARQ
   read, when no other job in flight could have issued that read, and otherwise before
   its completion record.
-- A poison decision comes after the job's last HARQ write response and after the
-  decisions of the earlier write-back jobs on its region, and before its completion
-  record. When every beat of the write-back was acknowledged we take the decision to
-  follow the last response within 64 cycles.
+- A poison decision comes after the decisions of the earlier write-back jobs on its
+  region and before its completion record. When every beat of the write-back was
+  acknowledged, it comes 4 cycles after the last HARQ write response at the earliest
+  and no later than the bound of the interface specification (HARQ span and
+  write-back). Otherwise it comes after the job's first error response.
+- That bound adds 5 cycles for each decision of another job that can fall in between.
+  Decisions are not seen at the ports, so we count every other write-back job whose own
+  window meets this one and, among the jobs still in flight, those with a HARQ write
+  response on their region or an error response of their own early enough to decide
+  inside it. The count is repeated until the window stops growing.
 
 While such jobs are in flight the harness keeps two tables: the ring-order table as if
 there had been no clear, and the emptied table with only the decisions taken after the
@@ -1199,9 +1205,10 @@ Test targets
        ``sync`` a retransmission on a third, unpoisoned process must be HARQ_DEP, and
        after ``HARQ_CTRL[0]`` the same process must combine
    * - ``test-top-harq-clear-flight``
-     - ``HARQ_CTRL[0]`` written with jobs in flight, in three rounds: before the
+     - ``HARQ_CTRL[0]`` written with jobs in flight, in four rounds: before the
        combining jobs are fetched while a failing write-back on their process holds its
-       B response, while blocks decode, and while HARQ write responses are held.
+       B response, while blocks decode, while HARQ write responses are held, and in the
+       first cycle after the latest one in which a poisoning may take effect.
        A poisoning taken after the clear stays, so the combining jobs behind it are
        HARQ_DEP, and one taken before it is removed. A job fetched before the clear
        whose check waits behind a held clean write-back must combine, although a
@@ -1443,10 +1450,11 @@ What is not verified
   throughput target is enforced at the top level only.
 - ``test-harq`` compares with its own SystemVerilog reference, not with the model.
   At the top level, HARQ data are compared with the model.
-- The specification does not place a ``HARQ_CTRL[0]`` write among the steps of jobs in
-  flight. ``test-top-harq-clear-flight`` rests on the bounds given under Top-level
-  harness, among them the 64 cycles we allow between a job's last HARQ write response
-  and its poison decision.
+- ``test-top-harq-clear-flight`` rests on the bounds given under Top-level harness.
+  The specification places a combining check only among the steps of its job, so the
+  harness bounds it by what it sees at the ports. The clear is taken to act as early as
+  the cycle its register write is presented, so a poison decision that comes a few
+  cycles later than the specification allows can go unseen.
 - HARQ reads cannot be given to one job where the stored spans of jobs in flight
   overlap, so a read by a HARQ_DEP job is found by the per-beat count and named only
   where no other job in flight shares the beat (see Top-level harness).
@@ -1544,7 +1552,8 @@ order of events.
      - Required
      - Result
    * - ``test-top-harq-clear-flight``, ``HARQ_CTRL[0]`` written before fetch, during
-       decode and during write-back of combining and write-back jobs, B responses held
+       decode and during write-back of combining and write-back jobs, B responses held,
+       and right after the latest cycle of a poisoning decision
      - the interface specification's results
      - every job's status and data as specified
    * - ``test-top-harq-tag-wrap``, HARQ write-back decided in the cycle after an older
