@@ -112,14 +112,14 @@ the output buffer (interface specification, Global registers).
 | BLER 1e-2 gap of the bit-exact model to py3gpp's floating-point decoder, 8 iterations, BG1 R = 1/3, 1/2, 0.9 and BG2 R = 1/3, 1/2 (1,400 frames a point, about ±0.05 dB) | 0.25 dB | −0.17, −0.07, +0.03 dB and −0.07, −0.01 dB | `make bler` |
 | The same for BG2 R = 0.9, points next to 1e-2 good to ±0.02 dB (one standard deviation) | 0.25 dB | +0.247 ± 0.018 dB (model 5.544 ± 0.011 dB, py3gpp 5.297 ± 0.014 dB) | `make bler-precise` |
 | SCL decoder, N = 1,024, L = 8, A = 300, E = 1,000, first input beat to last output beat | 4,096 cycles | 2,387 cycles | `make test-pscl` |
-| SCL decoder built for layout (16 processing elements per path, N up to 256), N = 256, A = 40, E = 250 | | 788 cycles, 71 codewords bit-exact | `make test-pscl-reduced` |
+| SCL decoder built for layout (16 processing elements per path, N up to 256), 85 codewords bit-exact with the model at the same sizes, N = 256, A = 40, E = 250 | | 788 cycles | `make test-pscl-reduced` |
 | BLER 1e-2 gap of the bit-exact model to a floating-point SCL decoder with L = 8, UCI A = 12, 19, 300 (E = 64, 240, 1,000), 20,000 frames or 100 errors a point | 0.25 dB | +0.03, +0.01, +0.02 dB | `make bler-polar` |
 | LDPC encode, BG1 Z = 384, rate near 1/3 and near 0.9, doorbell to completion | | 1,222 and 618 cycles for one block, 627 and 292 per block in a four-block TB | `make test-top-enc-cycles` |
 | Polar encode, DCI AL 1 and AL 16, doorbell to completion | | 93 and 96 cycles for one job, 72 and 73 per job back to back | `make test-top-enc-cycles` |
 | Line coverage of the design over every test | 90% | 95.4% (2,958 of 3,100 points), lowest unit common 83.1% | `make coverage-check` in `make ci` |
 | Branch coverage over the same tests | 90% | 98.5% (2,102 of 2,134), lowest unit common 95.4% | `make coverage-check` in `make ci` |
 | Cover points of the test plan reached | all | 33 of 33 | `make coverage-check` in `make ci` |
-| Planted faults, M01 to M54 | caught, or proved equivalent, at most two waived | every row caught except M05, M06, M32 and M38 (proved equivalent by eqy), M33 (proved unobservable) and M18 and M30 (waived) | `make mutant-<id>` in `make ci` |
+| Planted faults, M01 to M55 (M55 placed by hand on the busy counters) | caught, or proved equivalent, at most two waived | every row caught except M05, M06, M32 and M38 (proved equivalent by eqy), M33 (proved unobservable) and M18 and M30 (waived) | `make mutant-<id>` in `make ci` |
 | Formal, host completion writes, FIFOs, planted fault M33 | proof | proved for traces of any length | `make formal-host_cpl`, `formal-fifo`, `formal-m33` |
 | Formal, descriptor fetch, DMA read order and progress, HARQ interlock | proof | bounded, 16, 14 and 12 cycles from reset | `make formal-host_fetch`, `formal-dma_read`, `formal-harq` |
 | Synthesis of every unit alone at the slow corner before placement (`sfec_pscl` from an earlier tree) | 3.0 ns | met, lowest slack +177.8 ps (`sfec_ldcore`, 384 lanes) | `make synth SFEC_TOP=<unit>` |
@@ -127,6 +127,7 @@ the output buffer (interface specification, Global registers).
 | Layout of whole units, `sfec_host` and `sfec_tbcrc_enc` | every net routed, no router DRC, no negative slack at WC and BC | both clean | `make pnr SFEC_TOP=<unit>` |
 | Layout at reduced size, `sfec_ldcore` at 32 lanes | the same | global routing reached, not routed | `make pnr SFEC_TOP=sfec_ldcore SFEC_LANES=32` |
 | Layout in pieces, every other unit (`sfec_ldctl` at 32 lanes, `sfec_pscl` at 16 processing elements per path and N up to 256) | the same for every piece | clean are the write engine of `sfec_dma`, the dispatch of `sfec_ldctl`, the job control of `sfec_penc` and the lanes of one `sfec_pscl` path. The read engine of `sfec_dma` stopped in clock-tree synthesis, and no other piece has been laid out | `make pnr` with the variables of the design notes |
+| Test `gate` on the RTL at 32 lanes, 16 processing elements per path and N up to 256, with a Z = 72 decode and an N = 512 polar decode that such a build rejects | model's results | 7 jobs pass in 2,190 cycles | `make gate-rtl SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` |
 | Gate-level, reduced top (32 lanes, reduced list decoder), netlist from before the per-group read addresses of `sfec_pscl` | test `gate` passes, every control output known from X | passes (1,685 cycles), passes | `make gate-test`, `make gate-reset` |
 | CI time | half an hour | to be measured on an idle machine | `.ci/run` |
 
@@ -141,9 +142,10 @@ notes. `make bler` and `make bler-polar` run outside CI.
   the design notes), so the current RTL has no full-size timing figure.
 - `make pnr` is not passed, because no unit laid out in pieces is complete. Four
   planned pieces are 2% to 9% over the 40,000 cells that route here and need an RTL split.
-- The read engine of `sfec_dma` stopped in clock-tree synthesis, because hold at its
-  read buffer's write-data pins, fed from one set of flops, could not be repaired. Its
-  inputs must be registered next to the tiles, as in `sfec_ldcore`.
+- The read buffer of `sfec_dma` now registers its inputs on the falling edge beside
+  each column of tiles. Its half-cycle read address path has +114.6 ps before placement
+  (`make synth SFEC_TOP=sfec_dma_read`), the least margin of any unit, and the read
+  engine has 41,040 cells, just over the 40,000 that route here.
 - The full-size `sfec_pscl` has not been synthesized since each path-memory group got
   its own read-address register, so the −373 ps at the tile address pins is not shown
   to be gone.
@@ -151,13 +153,10 @@ notes. `make bler` and `make bler-polar` run outside CI.
   the synthesis of the whole reduced unit, which predates the move of its lanes into
   their own module. Its smallest legal size (8 per path, N up to 128) is neither tested
   nor synthesized.
-- The reduced `sfec_pscl` takes rate-1 nodes of one word only, so `test-pscl-reduced`
-  leaves out codes with a larger all-information node, where it differs from the model.
 - The gate-level netlist predates the per-group read addresses of `sfec_pscl`, and the
   full-size top has no gate-level run.
-- A build with fewer lanes than Z completes the job with CRC_FAIL, not the INVALID_PARAM
-  of the interface specification (Build sizes), as `make gate-rtl` shows with BG2,
-  TBS 504, Z = 72.
+- The rejection of Z above the lanes and of N above the list decoder's size in smaller
+  builds runs only in `make gate-rtl`, outside CI, because CI builds the shipped sizes.
 - The fetch, DMA read and HARQ interlock proofs are bounded, because longer or unbounded
   runs gave no result in time. They miss a ring's index wrap, the reuse of a slot-order
   entry, a full poison table and a batch closed by count or room. The bound checkers
@@ -168,9 +167,11 @@ notes. `make bler` and `make bler-polar` run outside CI.
   target lies within one standard deviation.
 - A combining job on another region, rung before a job that sets the HARQ sticky flag
   completes, may combine or fail with HARQ_DEP, as the specification allows.
-- Three checks rest on an argument or an assumed bound (verification notes, What is not
-  verified): the naming of a read by a HARQ_DEP job, the stall bound of
-  `test-top-throughput-stall` and the 64 cycles of `test-top-harq-clear-flight`.
+- The harness takes a HARQ_CTRL[0] clear to act as early as its register write is
+  presented, so a poison decision up to about 2 cycles later than the specification's
+  bound can go unseen in `test-top-harq-clear-flight` (shown by cutting the bound).
+- A read by a HARQ_DEP job is caught by a per-beat count but named only where no other
+  job in flight shares the beat, because one AXI ID serves every job's HARQ reads.
 - Packed Z = 96 blocks reach 5.63 Gb/s, because a bank's four read-outs share one CRC
   unit (about 116 cycles a group) and the TB table was full in 44% of the cycles.
 - A TB of more than nine blocks of 113 stored beats, or three of 297, turns from HARQ
