@@ -4,7 +4,7 @@
 FORMAL_DIR     := $(BUILD)/formal
 FORMAL_TIMEOUT := 900
 FORMAL_JOBS    := fifo dma_read host_fetch host_cpl harq m33
-FORMAL_SIMS    := fifo3 fifo4 skid ram_fifo dma_read host_fetch host_cpl harq
+FORMAL_SIMS    := fifo3 fifo4 skid ram_fifo ram_fifo_write_behind dma_read host_fetch host_cpl harq
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_JOBS)) formal-sim
 
 FORMAL_FIFO_FILES := rtl/common/sfec_ram_1r1w.sv rtl/common/sfec_fifo.sv rtl/common/sfec_skid.sv \
@@ -18,6 +18,8 @@ FORMAL_SIM_fifo3      := -GDesign='"fifo"' -GDepth=3 $(FORMAL_FIFO_FILES)
 FORMAL_SIM_fifo4      := -GDesign='"fifo"' -GDepth=4 $(FORMAL_FIFO_FILES)
 FORMAL_SIM_skid       := -GDesign='"skid"' -GDepth=2 $(FORMAL_FIFO_FILES)
 FORMAL_SIM_ram_fifo   := -GDesign='"ram_fifo"' -GDepth=4 -GCapacity=7 -GMaxWait=2 $(FORMAL_FIFO_FILES)
+FORMAL_SIM_ram_fifo_write_behind := -GDesign='"ram_fifo"' -GDepth=4 -GCapacity=7 -GMaxWait=2 \
+  -GWriteBehind=1 $(FORMAL_FIFO_FILES)
 FORMAL_SIM_dma_read   := rtl/pkg/sfec_pkg.sv rtl/common/sfec_ram_1r1w.sv rtl/common/sfec_ram_1r1w_group.sv \
   rtl/common/sfec_skid.sv \
   rtl/common/macros/fakeregfile_128x64.sv rtl/common/macros/fakeregfile_64x64.sv \
@@ -28,7 +30,8 @@ FORMAL_SIM_host_cpl   := $(FORMAL_HOST_FILES) dv/formal/sfec_host_cpl_formal.sv
 FORMAL_SIM_harq       := rtl/pkg/sfec_pkg.sv rtl/harq/sfec_harq_pkg.sv rtl/intf/sfec_cb_if.sv \
   rtl/intf/sfec_llr_if.sv rtl/intf/sfec_dma_rd_if.sv rtl/intf/sfec_dma_wr_if.sv \
   rtl/intf/sfec_evt_if.sv rtl/intf/sfec_status_if.sv rtl/common/sfec_fifo.sv rtl/common/sfec_skid.sv \
-  rtl/common/sfec_ram_1r1w.sv rtl/common/macros/fakeregfile_128x64.sv \
+  rtl/common/sfec_ram_1r1w.sv rtl/common/sfec_ram_1r1w_group.sv \
+  rtl/common/sfec_ram_1r1w_grouped.sv rtl/common/macros/fakeregfile_128x64.sv \
   rtl/common/macros/fakeregfile_64x64.sv rtl/common/macros/fakeregfile_32x46.sv \
   rtl/common/sfec_ram_fifo.sv rtl/common/sfec_burst_split.sv rtl/harq/sfec_harq_front.sv \
   rtl/harq/sfec_harq_merge.sv rtl/harq/sfec_harq_reader.sv rtl/harq/sfec_harq_writer.sv \
@@ -38,6 +41,7 @@ FORMAL_TOP_fifo3      := sfec_fifo_formal
 FORMAL_TOP_fifo4      := sfec_fifo_formal
 FORMAL_TOP_skid       := sfec_fifo_formal
 FORMAL_TOP_ram_fifo   := sfec_fifo_formal
+FORMAL_TOP_ram_fifo_write_behind := sfec_fifo_formal
 FORMAL_TOP_dma_read   := sfec_dma_read_formal
 FORMAL_TOP_host_fetch := sfec_host_fetch_formal
 FORMAL_TOP_host_cpl   := sfec_host_cpl_formal

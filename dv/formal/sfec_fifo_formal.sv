@@ -4,7 +4,8 @@ module sfec_fifo_formal #(
     parameter int unsigned Width = 2,
     parameter int unsigned Depth = 3,
     parameter int unsigned Capacity = Depth,
-    parameter int unsigned MaxWait = 0
+    parameter int unsigned MaxWait = 0,
+    parameter bit WriteBehind = 1'b0
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -50,8 +51,9 @@ module sfec_fifo_formal #(
     logic [$clog2(Depth+4)-1:0] count;
 
     sfec_ram_fifo #(
-        .Width(Width),
-        .Depth(Depth)
+        .Width      (Width),
+        .Depth      (Depth),
+        .WriteBehind(WriteBehind)
     ) u_dut (
         .clk      (clk),
         .rst_n    (rst_n),
