@@ -13,7 +13,7 @@ bmc: abc scleanup; bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -DFORMAL sfec_pkg.sv sfec_harq_pkg.sv sfec_cb_if.sv sfec_llr_if.sv sfec_dma_rd_if.sv sfec_dma_wr_if.sv sfec_evt_if.sv sfec_status_if.sv sfec_fifo.sv sfec_skid.sv sfec_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv sfec_ram_fifo.sv sfec_burst_split.sv sfec_harq_front.sv sfec_harq_merge.sv sfec_harq_reader.sv sfec_harq_writer.sv sfec_harq_track.sv sfec_harq.sv sfec_harq_formal.sv --top sfec_harq_formal
+read_slang -DFORMAL sfec_pkg.sv sfec_harq_pkg.sv sfec_cb_if.sv sfec_llr_if.sv sfec_dma_rd_if.sv sfec_dma_wr_if.sv sfec_evt_if.sv sfec_status_if.sv sfec_fifo.sv sfec_skid.sv sfec_ram_1r1w.sv sfec_ram_1r1w_grouped_formal.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv sfec_ram_fifo.sv sfec_burst_split.sv sfec_harq_front.sv sfec_harq_merge.sv sfec_harq_reader.sv sfec_harq_writer.sv sfec_harq_track.sv sfec_harq.sv sfec_harq_formal.sv --top sfec_harq_formal
 prep -flatten -top sfec_harq_formal
 setundef -zero -init
 opt -full
@@ -24,6 +24,7 @@ opt_clean -purge
 
 [files]
 sfec_harq_formal.sv
+sfec_ram_1r1w_grouped_formal.sv
 ../../rtl/pkg/sfec_pkg.sv
 ../../rtl/harq/sfec_harq_pkg.sv
 ../../rtl/intf/sfec_cb_if.sv

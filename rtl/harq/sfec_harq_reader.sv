@@ -20,6 +20,7 @@ module sfec_harq_reader
   localparam int unsigned CreditWidth = $clog2(ReadBufferBeats + 1);
   localparam int unsigned FifoCountWidth = $clog2(ReadBufferBeats + 4);
   localparam logic [CreditWidth-1:0] BufferBeats = CreditWidth'(ReadBufferBeats);
+  localparam int unsigned BufferGroupBits = 64;  // one column of macros
 
   logic                            burst_valid;
   logic                            burst_ready;
@@ -120,9 +121,11 @@ module sfec_harq_reader
   assign read_error_valid = harq_rd.rsp_valid && harq_rd.rsp_error && tag_valid;
   assign read_error_job = burst_job;
 
+  // One group per column of tiles, each with its own input registers
   sfec_ram_fifo #(
-      .Width(DataWidth),
-      .Depth(ReadBufferBeats)
+      .Width     (DataWidth),
+      .Depth     (ReadBufferBeats),
+      .GroupWidth(BufferGroupBits)
   ) u_buffer (
       .clk      (clk),
       .rst_n    (rst_n),

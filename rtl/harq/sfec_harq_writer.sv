@@ -36,6 +36,8 @@ module sfec_harq_writer
   localparam int unsigned PairedCountWidth = $clog2(WriteRunSlots + 2);
   localparam int unsigned ClosedDepth = NumJobs;
   localparam int unsigned QueueCountWidth = $clog2(TakenDepth + 1);
+  localparam int unsigned BufferGroupBits = 64;  // one column of macros
+  localparam int unsigned BufferGroupBeats = 512;  // four macros deep
 
   typedef struct packed {
     logic [BurstLenWidth-1:0] len;
@@ -234,9 +236,15 @@ module sfec_harq_writer
   end
 
   // BEAT BUFFER
+  // Groups of four tiles with their own input registers, so no flop drives more than four
+  // macro pins. The beats are packed by the merge in the cycle they arrive, too late for
+  // the falling edge, so they pass a write-behind register first.
   sfec_ram_fifo #(
-      .Width(DataWidth),
-      .Depth(WriteBufferBeats)
+      .Width      (DataWidth),
+      .Depth      (WriteBufferBeats),
+      .GroupWidth (BufferGroupBits),
+      .GroupDepth (BufferGroupBeats),
+      .WriteBehind(1'b1)
   ) u_buffer (
       .clk      (clk),
       .rst_n    (rst_n),

@@ -29,6 +29,7 @@ module sfec_ldrr_store
 );
 
   localparam int unsigned WordBits = WordLanes * LlrWidth;
+  localparam int unsigned GroupBits = 64;  // one column of macros
 
   // WRITTEN FLAGS
   // One flag per word replaces a clearing pass, so a word read before its first write in the
@@ -87,11 +88,15 @@ module sfec_ldrr_store
       assign read_address = acc_read ? acc_raddr[bank] : out_raddr[bank];
       assign bank_rdata[half][bank] = lanes_t'(read_data);
 
-      sfec_ram_1r1w #(
-          .Width(WordBits),
-          .Depth(BankWords)
+      // One group per column of tiles, each with its own input registers, so no flop
+      // drives more than four macro pins
+      sfec_ram_1r1w_grouped #(
+          .Width     (WordBits),
+          .Depth     (BankWords),
+          .GroupWidth(GroupBits)
       ) u_ram (
           .clk  (clk),
+          .rst_n(rst_n),
           .we   (acc_we[bank] && (acc_write_half == (half != 0))),
           .waddr(acc_waddr[bank]),
           .wdata(WordBits'(acc_wdata[bank])),
