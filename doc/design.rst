@@ -239,6 +239,15 @@ The store has two halves, so one block accumulates while the previous one is rea
 out. A half is busy from the start of its block's accumulation to its last read-out
 beat.
 
+Each of the four store RAMs (two halves, even and odd words) is built of three groups,
+one for each 64-bit column of four tiles, as the group RAMs of the LDPC engine are (see
+Group RAMs under ``sfec_ldcore``). Every group registers its write and read inputs on
+the falling edge beside its tiles, so no flop drives more than four macro pins, and
+the accesses keep their rising edges. The accumulation and read-out form their read
+enables and addresses in S0 and R0 from registers, and the store adds only the choice
+between the two ports before the falling-edge registers. The S0 lane masks that
+enable the reads leave +540 ps of the half cycle in ``make synth SFEC_TOP=sfec_ldrr``.
+
 A copy of every block command goes to the HARQ unit when the fetch takes it, and the
 fetch takes a command only when the HARQ unit has room for the copy. Up to eight
 blocks lie between the fetch and the read-out, so the HARQ unit sees each command
@@ -277,19 +286,31 @@ command, in the same order.
 - Reader (``sfec_harq_reader``). Bursts are requested against 256 beats of credit
   in a RAM FIFO, so read data never waits. The buffer holds two blocks of 113 beats,
   so the next block's stored values are in flight while the current one is merged.
+  It is built of eight groups, one for each 64-bit column of two tiles.
 - Writer (``sfec_harq_writer``). Beats wait in a 1,024-beat RAM FIFO and write runs
   in a 16-entry queue. An AW is offered only when all its beats are buffered and
   fewer than 32 bursts await B. For a block that combines, no write burst is offered
   until its batch is closed and the data of the batch's last read has returned, so
   the process is never read while a write to it is outstanding. Bursts of a failed
   job are dropped unless already presented on AW, and a 4-entry queue of taken
-  bursts replays or discards their beats in order.
+  bursts replays or discards their beats in order. The buffer is built of 16 groups of
+  four tiles, each 64 bits wide and 512 beats deep, two for each column.
 - Track (``sfec_harq_track``). One interlock entry per job tag holds the job's whole
   HARQ region. It is made when the first block of a write-back job is decided,
   also when that block is skipped or aborted, and not for HARQ_DEP. It is released
   once the job's last block has left, every write run and burst of the job is
   acknowledged and every older entry that overlapped it when it was made has been
   released. Job events leave one a cycle, errors and HARQ_DEP ahead of HARQ_DONE.
+
+The two beat buffers register their RAM inputs on the falling edge in every group, as
+the group RAMs of the LDPC engine do, so no flop drives more than four macro pins.
+Their cycle counts are those of the plain RAM FIFO. The read enable and both
+addresses come from the FIFO's own counters. The read buffer takes its write data
+from the DMA's client register. The merge forms each write-back beat in the cycle it
+offers it. Without a register that path left 48 ps of the half cycle in ``make synth
+SFEC_TOP=sfec_harq``, so the write buffer first registers every pushed beat for a cycle
+(write-behind). A read issued in the cycle after a push meets that write at the same
+edge and takes the beat from a bypass register instead.
 
 Poison table
 ~~~~~~~~~~~~
@@ -1007,10 +1028,19 @@ Common blocks
   the old word. The macro simulation models in ``rtl/common/macros`` are left out of
   synthesis. ``sfec_ram_1r1w_group`` is one group of a wide ``sfec_ram_1r1w`` with its
   inputs registered on the falling edge, for memories whose tiles would otherwise
-  share one set of driving flops.
+  share one set of driving flops. ``sfec_ram_1r1w_grouped`` builds a whole memory
+  from such groups, cut into columns of ``GroupWidth`` bits and, where ``GroupDepth``
+  is below the depth, into banks of ``GroupDepth`` words chosen by the upper address
+  bits. It behaves at its ports exactly as ``sfec_ram_1r1w``. Every group takes write
+  data only with its own write enable, so synthesis cannot merge the data registers of
+  groups that share their data. ``sfec_ram_1r1w_group_chk`` asserts that the
+  registered inputs of every group equal its inputs at the next rising edge.
 - ``sfec_fifo`` is a first-word fall-through FIFO of flops. ``sfec_ram_fifo`` keeps
   its entries in an ``sfec_ram_1r1w`` with a three-entry flop head, so it streams one
-  entry a cycle. ``sfec_skid`` is a registered slice with a skid entry.
+  entry a cycle. With ``GroupWidth`` set it uses an ``sfec_ram_1r1w_grouped`` instead,
+  and ``WriteBehind`` delays each write by a register stage and forwards it to a read
+  of the same entry, both with the same cycle counts at the FIFO's ports. ``sfec_skid``
+  is a registered slice with a skid entry.
 - ``sfec_divider`` is a restoring divider. Its ``StepBits`` parameter sets how many
   restoring steps are chained in one cycle (one in ``sfec_ldenc_load`` and
   ``sfec_ldrr_setup``, four in the planner).
@@ -1050,14 +1080,14 @@ words at 384 lanes.
      - 1 x 385 x 128
      - fakeregfile_128x64, 7
    * - accumulation store (``sfec_ldrr_store``)
-     - 4 (two halves, even and odd words) x 192 x 396
-     - fakeregfile_128x64, 12
+     - 12 (two halves, even and odd words, 3 column groups) x 64 x 396
+     - fakeregfile_128x64, 4
    * - HARQ read buffer (``sfec_harq_reader``, RAM FIFO)
-     - 1 x 512 x 128
-     - fakeregfile_128x64, 8
+     - 8 (column groups) x 64 x 256
+     - fakeregfile_128x64, 2
    * - HARQ write buffer (``sfec_harq_writer``, RAM FIFO)
-     - 1 x 512 x 1,024
-     - fakeregfile_128x64, 64
+     - 16 (8 column groups x 2 banks) x 64 x 512
+     - fakeregfile_128x64, 4
    * - hard-decision output (``sfec_ldctl_out``)
      - 8 (2 engines x 4 lane quarters) x 96 x 22
      - none, flops
@@ -1156,14 +1186,14 @@ Synthesis and timing. The worst slack is taken after the electrical repair of
      - Worst setup slack
      - Run
    * - ``sfec_ldrr``
-     - 110,502
-     - 29,098
-     - +814 ps
+     - 112,357
+     - 29,561
+     - +540 ps
      - ``make synth SFEC_TOP=sfec_ldrr``
    * - ``sfec_harq``
-     - 104,499
-     - 35,685
-     - +931 ps
+     - 115,311
+     - 37,570
+     - +329 ps
      - ``make synth SFEC_TOP=sfec_harq``
    * - ``sfec_host``
      - 22,212
@@ -1226,9 +1256,17 @@ Synthesis and timing. The worst slack is taken after the electrical repair of
      - +709 ps
      - ``make synth SFEC_TOP=sfec_pscl SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8``
 
-- For ``sfec_harq``, ``sfec_ldctl`` and ``sfec_ldrr`` the worst path runs from or to
-  a port and is measured against the 0.9 ns port budget. Their worst paths between
-  registers have +1,195, +1,275 and +1,617 ps.
+- For ``sfec_harq`` and ``sfec_ldctl`` the worst path runs from or to a port and is
+  measured against the 0.9 ns port budget. In ``sfec_harq`` it runs from the read
+  data valid into the falling-edge registers of the read buffer, so it has half a
+  cycle less the port budget. Inside the top it starts at the DMA's client register.
+  The worst paths between registers have +976 ps (into the same registers) and
+  +1,275 ps. In ``sfec_ldrr`` the worst path runs from the accumulation's S0 into the
+  falling-edge registers of the store.
+- The HARQ beat buffers and the accumulation store were synthesized alone before and
+  after they were built of RAM groups, with ``make synth SFEC_TOP=<module>`` on the
+  tree before the change and on the current tree (table below). A path from an input
+  port into a falling-edge register has half a cycle less the port budget.
 - In ``sfec_ldcore`` the worst path runs from an input port into a falling-edge
   register (the Q buffer read address), so it has half a cycle less the port budget.
   Inside the top it starts at a register of ``sfec_ldctl``. Paths from registers into
@@ -1245,10 +1283,52 @@ Synthesis and timing. The worst slack is taken after the electrical repair of
   The run took 1 hour 35 minutes on two shared cores with a peak of 1.3 GB. It
   predates the move of each path's lanes into ``sfec_pscl_llr_path``, which changed
   the hierarchy and no logic.
-- The ``sfec_tbcrc_enc``, ``sfec_ldrr``, ``sfec_harq``, ``sfec_host``, ``sfec_dma``,
-  ``sfec_ldenc`` and ``sfec_pfront`` figures are from RTL that differs from the current
-  tree only in bound checkers. The ``sfec_tbcrc`` and ``sfec_penc`` figures hold for the
-  current tree.
+- The ``sfec_tbcrc_enc``, ``sfec_host``, ``sfec_dma``, ``sfec_ldenc`` and
+  ``sfec_pfront`` figures are from RTL that differs from the current tree only in bound
+  checkers. The ``sfec_tbcrc``, ``sfec_penc``, ``sfec_harq`` and ``sfec_ldrr`` figures
+  hold for the current tree.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells before, after
+     - Worst setup slack before, after
+     - Into falling-edge registers, from registers
+     - Out of them
+   * - ``sfec_harq_writer``
+     - 21,189, 30,407
+     - +679 ps, +735 ps (both at an output port)
+     - +980 ps
+     - +1,260 ps
+   * - ``sfec_harq_reader``
+     - 16,549, 17,774
+     - +1,001 ps, +333 ps (from the read data valid port into the buffer)
+     - +938 ps
+     - +1,243 ps
+   * - ``sfec_ldrr_store``
+     - 19,120, 21,182
+     - +723 ps, +177 ps (from the half select port into the read address)
+     - none, every input is a port
+     - +1,260 ps
+   * - ``sfec_harq``
+     - 104,233, 115,311
+     - +931 ps, +329 ps
+     - +976 ps
+     - +1,243 ps
+   * - ``sfec_ldrr``
+     - 110,222, 112,357
+     - +942 ps, +540 ps
+     - +540 ps
+     - +1,260 ps
+
+The writer gains about 9,200 cells. The group registers take about 2,800, the
+write-behind register and its bypass about 4,600, and the gating of the write data by
+the bank's write enable about 1,800. Without that gating, synthesis merged the data
+registers of the two banks into one set that drove eight macro pins each, and it did
+the same for the two halves of the store. The macro counts are unchanged (64, 16, 48,
+80 and 55). Every run used ``SFEC_CORES=2`` and took
+under five minutes.
 
 Top-level synthesis
 ~~~~~~~~~~~~~~~~~~~
@@ -1313,6 +1393,10 @@ The cell counts are those of the sub-modules in the hierarchical report of the r
 top of the gate-level runs, where every unit is at its layout size. The remainder of a
 unit without its cut sub-modules is the unit's count less theirs. Every layout is
 started as ``make pnr`` with the variables given.
+
+The RAM groups of the HARQ beat buffers and the accumulation store came after those
+counts. Synthesized alone, the writer now has 30,407 cells, the reader 17,774 (1,225
+more) and the store 21,182, so every piece stays below 40,000 cells.
 
 .. list-table::
    :header-rows: 1
@@ -1583,4 +1667,6 @@ buffer limit with −24.0 ps left against the 80 ps macro margin. The engine RAM
 ``sfec_ldcore`` avoid this by registering every RAM input on the falling edge next to
 its tiles, with flops per group (Group RAMs under ``sfec_ldcore``). The read buffer
 needs the same before the next attempt, and any other unit whose RAM tiles take their
-write data from one set of flops may meet the same limit.
+write data from one set of flops may meet the same limit. The read buffer, the HARQ
+beat buffers and the accumulation store of rate recovery have since been built of such
+groups, and none of them has been laid out again.

@@ -577,6 +577,10 @@ from ``sfec_chk_ring_order``.
    * - ``sfec_fifo_chk``, ``sfec_skid_chk``
      - no push into a full FIFO or pop from an empty one, the count follows pushes and
        pops, output handshake
+   * - ``sfec_ram_1r1w_group_chk``
+     - the falling-edge registers of every RAM group hold at the rising edge the inputs
+       of that edge (the enables always, the address and data of an enabled access),
+       so the group writes and reads as the plain RAM would
    * - ``sfec_host_chk``
      - register port quiet in reset, one response per request with OKAY or SLVERR and
        zero data on SLVERR, fetches only from enabled rings that are not halted, within
@@ -816,7 +820,7 @@ bounded proof (BMC) covers only traces of its depth from reset.
      - Result
    * - ``formal-fifo``
      - ``sfec_fifo`` with 3 and 4 entries of 2 bits, ``sfec_skid``, ``sfec_ram_fifo``
-       with a 2-entry RAM
+       with a 2-entry RAM, with and without its write-behind register
      - No word is popped that was not pushed, the word popped under any number is the
        one pushed under it, no more words are held than the depth, and a held word is
        always offered (within two cycles for ``sfec_ram_fifo``).
@@ -924,6 +928,14 @@ wrapper in Verilator for 200,000 cycles with resets in traffic, where the concur
 forms of the properties are checked. ``a_read_request_apart`` and
 ``a_write_apart_from_open_reads`` in ``sfec_harq_chk`` repeat both properties in every
 test that builds ``sfec_harq``.
+
+The read and write beat buffers of the unit are ``sfec_ram_1r1w_grouped`` RAMs, whose
+groups register their inputs on the falling edge. This job keeps one solver step a
+cycle, so it reads a stand-in (``dv/formal/sfec_ram_1r1w_grouped_formal.sv``), a plain
+``sfec_ram_1r1w`` with the same ports and cycle counts. The write-behind register and
+bypass of the write buffer are in the proof. That the groups access their tiles as
+the plain RAM would is asserted by ``sfec_ram_1r1w_group_chk`` in every test, and
+``formal-sim`` runs the real RAMs.
 
 Two planted faults in ``sfec_harq`` survive ``test-harq`` and are shown to be
 unobservable:
