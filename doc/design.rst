@@ -1635,13 +1635,37 @@ The layouts so far, from ``make pnr-report`` over their build folders:
      - 0
      - 53 min, 4.9 GB
      - ``make pnr SFEC_TOP=sfec_pscl_llr_path SFEC_PARAMETERS="Lanes 16 MaxLog2N 8"``
-   * - ``sfec_dma_read``, whole (read engine of ``sfec_dma``)
-     - 48,169 and 32 macros after global placement
-     - clock-tree synthesis, stopped by the hold repair
+   * - ``sfec_ldctl_engine`` at 32 lanes (one engine controller, two alike)
+     - 34,444, 4,370 um2
+     - every net routed, clean
+     - +889 / +55 ps
+     - +1,021 / +2 ps
+     - 0
+     - 1 h 6 min, 11.5 GB
+     - ``make pnr SFEC_TOP=sfec_ldctl_engine SFEC_PARAMETERS="Lanes 32"``
+   * - ``sfec_ldrr_readout``
+     - 15,939, 1,854 um2
+     - every net routed, clean
+     - +917 / +58 ps
+     - +1,045 / +4 ps
+     - 0
+     - 46 min, 4.9 GB
+     - ``make pnr SFEC_TOP=sfec_ldrr_readout``
+   * - ``sfec_ldrr_align``
+     - 15,729, 1,711 um2
+     - every net routed, clean
+     - +911 / +59 ps
+     - +1,039 / +4 ps
+     - 0
+     - 54 min, 8.1 GB
+     - ``make pnr SFEC_TOP=sfec_ldrr_align``
+   * - ``sfec_dma_read``, whole (read engine of ``sfec_dma``), read buffer in groups
+     - 51,578 and 32 macros after clock-tree synthesis
+     - detailed routing, stopped for memory
      -
      -
      - not routed
-     - 25 min
+     - 16.3 GB when stopped
      - ``make pnr SFEC_TOP=sfec_dma_read``
    * - ``sfec_ldcore``, 32 lanes
      - 49,272 and 30 macros, 14,052 um2
@@ -1652,21 +1676,29 @@ The layouts so far, from ``make pnr-report`` over their build folders:
      -
      - ``make pnr SFEC_TOP=sfec_ldcore SFEC_LANES=32``
 
-The clean layouts ran from the RTL, ``syn/config.mk`` and ``syn/constraint.sdc`` of
-the current tree, ``sfec_host`` and ``sfec_tbcrc_enc`` with ``SFEC_CORES=4`` on four
-cores of their own, and the others with four or two threads beside a gate-level build
-and another layout. The ``sfec_ldcore`` figures are the flow's own at global routing,
+The clean layouts ran from ``syn/config.mk`` and ``syn/constraint.sdc`` of the current
+tree, ``sfec_host``, ``sfec_tbcrc_enc`` and ``sfec_ldctl_engine`` with
+``SFEC_CORES=4``, and the others with four or two threads beside another layout or a
+gate-level build. Their RTL is that of the current tree, with two differences that
+leave the logic unchanged. The DMA arbiter inside ``sfec_dma_write`` has since been
+rewritten to the same grant function, checked over every request pattern, and the
+FIFO wrapper inside ``sfec_tbcrc_enc`` has gained parameters whose defaults build
+the same FIFO. The ``sfec_ldcore`` figures are the flow's own at global routing,
 over both corners with the macro margin, from a run before the 5 ps hold margin of
 every endpoint.
 
-The layout of ``sfec_dma_read`` stopped in clock-tree synthesis. After the clock tree,
-8,040 endpoints missed hold, with a worst of −184.2 ps, all at the write-data pins of
-the 32 ``fakeregfile_128x64`` tiles of its read buffer, whose write data fan out from
-one set of flops. The hold repair inserted 9,255 buffers and then reached the flow's
-buffer limit with −24.0 ps left against the 80 ps macro margin. The engine RAMs of
-``sfec_ldcore`` avoid this by registering every RAM input on the falling edge next to
-its tiles, with flops per group (Group RAMs under ``sfec_ldcore``). The read buffer
-needs the same before the next attempt, and any other unit whose RAM tiles take their
-write data from one set of flops may meet the same limit. The read buffer, the HARQ
-beat buffers and the accumulation store of rate recovery have since been built of such
-groups, and none of them has been laid out again.
+The first layout of ``sfec_dma_read``, with its read buffer in one plain RAM, stopped
+in clock-tree synthesis. After the clock tree, 8,040 endpoints missed hold, with a
+worst of −184.2 ps, all at the write-data pins of the 32 ``fakeregfile_128x64`` tiles,
+whose write data fanned out from one set of flops. The hold repair inserted 9,255
+buffers and then reached the flow's buffer limit with −24.0 ps left against the 80 ps
+macro margin.
+
+The read buffer is now built of groups with their inputs registered on the falling
+edge beside the tiles (Group RAMs under ``sfec_ldcore``). In the second layout the
+hold repair after the clock tree found 6,219 endpoints, with a worst of −107.5 ps,
+the worst at the flops that capture the R channel from the input ports, and repaired
+all of them with 6,713 buffers to +5.0 ps. Detailed routing was then stopped for
+memory at 16.3 GB, beside another layout of 8.1 GB. The HARQ beat buffers and the
+accumulation store of rate recovery have also been built of groups since, and none
+of them has been laid out yet.
