@@ -116,8 +116,8 @@ the output buffer (interface specification, Global registers).
 | BLER 1e-2 gap of the bit-exact model to a floating-point SCL decoder with L = 8, UCI A = 12, 19, 300 (E = 64, 240, 1,000), 20,000 frames or 100 errors a point | 0.25 dB | +0.03, +0.01, +0.02 dB | `make bler-polar` |
 | LDPC encode, BG1 Z = 384, rate near 1/3 and near 0.9, doorbell to completion | | 1,222 and 618 cycles for one block, 627 and 292 per block in a four-block TB | `make test-top-enc-cycles` |
 | Polar encode, DCI AL 1 and AL 16, doorbell to completion | | 93 and 96 cycles for one job, 72 and 73 per job back to back | `make test-top-enc-cycles` |
-| Line coverage of the design over every test | 90% | 95.4% (2,958 of 3,100 points), lowest unit common 83.1% | `make coverage-check` in `make ci` |
-| Branch coverage over the same tests | 90% | 98.5% (2,102 of 2,134), lowest unit common 95.4% | `make coverage-check` in `make ci` |
+| Line coverage of the design over every test | 90% | 95.4% (2,967 of 3,109 points), lowest unit common 83.7% | `make coverage-check` in `make ci` |
+| Branch coverage over the same tests | 90% | 98.5% (2,114 of 2,146), lowest unit common 95.7% | `make coverage-check` in `make ci` |
 | Cover points of the test plan reached | all | 33 of 33 | `make coverage-check` in `make ci` |
 | Planted faults, M01 to M55 (M55 placed by hand on the busy counters) | caught, or proved equivalent, at most two waived | every row caught except M05, M06, M32 and M38 (proved equivalent by eqy), M33 (proved unobservable) and M18 and M30 (waived) | `make mutant-<id>` in `make ci` |
 | Formal, host completion writes, FIFOs, planted fault M33 | proof | proved for traces of any length | `make formal-host_cpl`, `formal-fifo`, `formal-m33` |
@@ -129,7 +129,7 @@ the output buffer (interface specification, Global registers).
 | Layout in pieces, every other unit (`sfec_ldctl` at 32 lanes, `sfec_pscl` at 16 processing elements per path and N up to 256) | the same for every piece | `sfec_ldctl` complete (dispatch and engine controller clean). Also clean are the write engine of `sfec_dma`, two of five pieces of `sfec_ldrr` (align, read-out), the job control of `sfec_penc` and the lanes of one `sfec_pscl` path. The read engine of `sfec_dma` passed hold repair and stopped in detailed routing for memory. No other piece has been laid out | `make pnr` with the variables of the design notes |
 | Test `gate` on the RTL at 32 lanes, 16 processing elements per path and N up to 256, with a Z = 72 decode and an N = 512 polar decode that such a build rejects | model's results | 7 jobs pass in 2,190 cycles | `make gate-rtl SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` |
 | Gate-level, reduced top (32 lanes, reduced list decoder), netlist from before the per-group read addresses of `sfec_pscl` | test `gate` passes, every control output known from X | passes (1,685 cycles), passes | `make gate-test`, `make gate-reset` |
-| CI time | half an hour | to be measured on an idle machine | `.ci/run` |
+| CI time on a clean clone, two cores (`taskset -c 0,1`), empty home folder, nothing else running on the 8-core machine | half an hour | 31 min 48 s, 176 passed and none failed, 55.0 processor-minutes of targets | `.ci/run` |
 
 Every layout runs from the one `syn/config.mk` and `syn/constraint.sdc`. The
 synthesis and layout figures are detailed in the design notes (Synthesis and layout
@@ -167,6 +167,9 @@ notes. `make bler` and `make bler-polar` run outside CI.
   check the same properties in simulation.
 - That `sfec_harq` takes the pack data only with its valid is argued, not proved, in
   the M33 proof. M44 does not show at the ports and is caught by an assertion only.
+- CI took 31 min 48 s on two cores, 1 min 48 s over the half hour aimed at. The largest
+  single targets are `make formal-dma_read` (352 processor-seconds, since its proof steps
+  both clock edges), planted fault M55 (275, a throughput run) and `make elab` (110).
 - The BG2 R = 0.9 gap meets the 0.25 dB target on the point estimate only, because the
   target lies within one standard deviation.
 - A combining job on another region, rung before a job that sets the HARQ sticky flag
