@@ -1210,11 +1210,16 @@ Synthesis and timing. The worst slack is taken after the electrical repair of
      - 4,740
      - +975 ps
      - ``make synth SFEC_TOP=sfec_tbcrc_enc``
-   * - ``sfec_dma``
+   * - ``sfec_dma``, earlier tree, before the read buffer in groups
      - 57,075
      - 16,825
      - +633 ps after sizing
      - ``make synth SFEC_TOP=sfec_dma``
+   * - read engine of ``sfec_dma`` (``sfec_dma_read``)
+     - 41,040
+     - 15,112
+     - +114.6 ps
+     - ``make synth SFEC_TOP=sfec_dma_read``
    * - ``sfec_ldctl``, 384 lanes
      - 190,449
      - 25,345
@@ -1283,10 +1288,15 @@ Synthesis and timing. The worst slack is taken after the electrical repair of
   The run took 1 hour 35 minutes on two shared cores with a peak of 1.3 GB. It
   predates the move of each path's lanes into ``sfec_pscl_llr_path``, which changed
   the hierarchy and no logic.
-- The ``sfec_tbcrc_enc``, ``sfec_host``, ``sfec_dma``, ``sfec_ldenc`` and
-  ``sfec_pfront`` figures are from RTL that differs from the current tree only in bound
-  checkers. The ``sfec_tbcrc``, ``sfec_penc``, ``sfec_harq`` and ``sfec_ldrr`` figures
-  hold for the current tree.
+- In ``sfec_dma_read`` the worst path runs from a client's ready input through the
+  return arbitration into the falling-edge read-enable and read-address registers of
+  the slot buffer, half a cycle less the port budget. Paths out of those registers have
+  +1,259.8 ps. Before the buffer was built of groups the engine gave +660.8 ps with
+  39,481 cells.
+- The ``sfec_tbcrc_enc``, ``sfec_host``, ``sfec_ldenc`` and ``sfec_pfront`` figures are
+  from RTL that differs from the current tree only in bound checkers and in size checks
+  that the shipped build removes at elaboration. The ``sfec_tbcrc``, ``sfec_penc``,
+  ``sfec_harq``, ``sfec_ldrr`` and ``sfec_dma_read`` figures hold for the current tree.
 
 .. list-table::
    :header-rows: 1
