@@ -128,7 +128,7 @@ the output buffer (interface specification, Global registers).
 | Layout at reduced size, `sfec_ldcore` at 32 lanes | the same | global routing reached, not routed | `make pnr SFEC_TOP=sfec_ldcore SFEC_LANES=32` |
 | Layout in pieces, every other unit (`sfec_ldctl` at 32 lanes, `sfec_pscl` at 16 processing elements per path and N up to 256) | the same for every piece | `sfec_ldctl` complete (dispatch and engine controller clean). Also clean are the write engine of `sfec_dma`, two of five pieces of `sfec_ldrr` (align, read-out), the job control of `sfec_penc` and the lanes of one `sfec_pscl` path. The read engine of `sfec_dma` passed hold repair and stopped in detailed routing for memory. No other piece has been laid out | `make pnr` with the variables of the design notes |
 | Test `gate` on the RTL at 32 lanes, 16 processing elements per path and N up to 256, with a Z = 72 decode and an N = 512 polar decode that such a build rejects | model's results | 7 jobs pass in 2,190 cycles | `make gate-rtl SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` |
-| Gate-level, reduced top (32 lanes, reduced list decoder), netlist from before the per-group read addresses of `sfec_pscl` | test `gate` passes, every control output known from X | passes (1,685 cycles), passes | `make gate-test`, `make gate-reset` |
+| Gate-level, reduced top (32 lanes, reduced list decoder), netlist of an earlier tree, with the four-job gate case of that tree | test `gate` passes, every control output known from X | passes (1,685 cycles), passes | `make gate-test`, `make gate-reset` |
 | CI time on a clean clone, two cores (`taskset -c 0,1`), empty home folder, nothing else running on the 8-core machine | half an hour | 31 min 48 s, 176 passed and none failed, 55.0 processor-minutes of targets | `.ci/run` |
 
 Every layout runs from the one `syn/config.mk` and `syn/constraint.sdc`. The
@@ -157,8 +157,10 @@ notes. `make bler` and `make bler-polar` run outside CI.
   the synthesis of the whole reduced unit, which predates the move of its lanes into
   their own module. Its smallest legal size (8 per path, N up to 128) is neither tested
   nor synthesized.
-- The gate-level netlist predates the per-group read addresses of `sfec_pscl`, and the
-  full-size top has no gate-level run.
+- The gate-level netlist is from an earlier tree, before the per-group read addresses
+  of `sfec_pscl`, the build-size checks and the grouped RAMs, so `make gate-test` and
+  `make gate-reset` have not run on the current RTL. The full-size top has no
+  gate-level run.
 - The rejection of Z above the lanes and of N above the list decoder's size in smaller
   builds runs only in `make gate-rtl`, outside CI, because CI builds the shipped sizes.
 - The fetch, DMA read and HARQ interlock proofs are bounded, because longer or unbounded
