@@ -1669,13 +1669,13 @@ The layouts so far, from ``make pnr-report`` over their build folders:
      - 0
      - 54 min, 8.1 GB
      - ``make pnr SFEC_TOP=sfec_ldrr_align``
-   * - ``sfec_dma_read``, whole (read engine of ``sfec_dma``), read buffer in groups
-     - 51,578 and 32 macros after clock-tree synthesis
-     - detailed routing, stopped for memory
-     -
-     -
-     - not routed
-     - 16.3 GB when stopped
+   * - ``sfec_dma_read``, whole (read engine of ``sfec_dma``)
+     - 54,442 and 32 macros, 16,173 um2
+     - every net routed, clean
+     - +262 / +59 ps
+     - +510 / +4 ps
+     - 0
+     - 1 h 45 min, 21.7 GB
      - ``make pnr SFEC_TOP=sfec_dma_read``
    * - ``sfec_ldcore``, 32 lanes
      - 49,272 and 30 macros, 14,052 um2
@@ -1708,7 +1708,9 @@ The read buffer is now built of groups with their inputs registered on the falli
 edge beside the tiles (Group RAMs under ``sfec_ldcore``). In the second layout the
 hold repair after the clock tree found 6,219 endpoints, with a worst of −107.5 ps,
 the worst at the flops that capture the R channel from the input ports, and repaired
-all of them with 6,713 buffers to +5.0 ps. Detailed routing was then stopped for
-memory at 16.3 GB, beside another layout of 8.1 GB. The HARQ beat buffers and the
+all of them with 6,713 buffers to +5.0 ps. Detailed routing took 1 hour 4 minutes
+and 21.7 GB, so a piece of this size must run alone on the machine. A first run of
+it beside another layout of 8.1 GB was stopped for memory, and the flow was restarted
+at detailed routing. The HARQ beat buffers and the
 accumulation store of rate recovery have also been built of groups since, and none
 of them has been laid out yet.

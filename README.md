@@ -126,7 +126,7 @@ the output buffer (interface specification, Global registers).
 | Synthesis of `sfec_top`, 384 lanes, earlier tree, the same corner | 3.0 ns | met, +108.3 ps, 2,737,853 cells | `make synth` |
 | Layout of whole units, `sfec_host` and `sfec_tbcrc_enc` | every net routed, no router DRC, no negative slack at WC and BC | both clean | `make pnr SFEC_TOP=<unit>` |
 | Layout at reduced size, `sfec_ldcore` at 32 lanes | the same | global routing reached, not routed | `make pnr SFEC_TOP=sfec_ldcore SFEC_LANES=32` |
-| Layout in pieces, every other unit (`sfec_ldctl` at 32 lanes, `sfec_pscl` at 16 processing elements per path and N up to 256) | the same for every piece | `sfec_ldctl` complete (dispatch and engine controller clean). Also clean are the write engine of `sfec_dma`, two of five pieces of `sfec_ldrr` (align, read-out), the job control of `sfec_penc` and the lanes of one `sfec_pscl` path. The read engine of `sfec_dma` passed hold repair and stopped in detailed routing for memory. No other piece has been laid out | `make pnr` with the variables of the design notes |
+| Layout in pieces, every other unit (`sfec_ldctl` at 32 lanes, `sfec_pscl` at 16 processing elements per path and N up to 256) | the same for every piece | `sfec_dma` complete (read and write engines clean, the read engine with +262 ps at WC after 21.7 GB of detailed routing) and `sfec_ldctl` complete (dispatch and engine controller clean). Also clean are two of five pieces of `sfec_ldrr` (align, read-out), the job control of `sfec_penc` and the lanes of one `sfec_pscl` path. No other piece has been laid out | `make pnr` with the variables of the design notes |
 | Test `gate` on the RTL at 32 lanes, 16 processing elements per path and N up to 256, with a Z = 72 decode and an N = 512 polar decode that such a build rejects | model's results | 7 jobs pass in 2,190 cycles | `make gate-rtl SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` |
 | Gate-level, reduced top (32 lanes, reduced list decoder), netlist of an earlier tree, with the four-job gate case of that tree | test `gate` passes, every control output known from X | passes (1,685 cycles), passes | `make gate-test`, `make gate-reset` |
 | CI time on a clean clone, two cores (`taskset -c 0,1`), empty home folder, nothing else running on the 8-core machine | half an hour | 31 min 48 s, 176 passed and none failed, 55.0 processor-minutes of targets | `.ci/run` |
@@ -140,12 +140,12 @@ notes. `make bler` and `make bler-polar` run outside CI.
 
 - The full-size `sfec_top` was last synthesized from an earlier tree (changes since in
   the design notes), so the current RTL has no full-size timing figure.
-- `make pnr` is not passed. Of the units laid out in pieces only `sfec_ldctl` is
-  complete, and four planned pieces are 2% to 9% over the 40,000 cells that route here.
-- The read buffer of `sfec_dma` now registers its inputs on the falling edge beside
-  each column of tiles. Its half-cycle read address path has +114.6 ps before placement
-  (`make synth SFEC_TOP=sfec_dma_read`), the least margin of any unit, and the read
-  engine has 41,040 cells, just over the 40,000 that route here.
+- `make pnr` is not passed. Of the units laid out in pieces only `sfec_dma` and
+  `sfec_ldctl` are complete, and four planned pieces are 2% to 9% over 40,000 cells.
+  The 54,000-cell read engine of `sfec_dma` needed 21.7 GB, so such pieces run alone.
+- The half-cycle read address path of the grouped DMA read buffer has +114.6 ps before
+  placement (`make synth SFEC_TOP=sfec_dma_read`), the least of any unit, and +262 ps
+  at WC after layout.
 - The HARQ beat buffers and the accumulation store of rate recovery are built of the
   same groups, and none of them has been laid out. `make formal-harq` reads a plain
   stand-in for the grouped RAM, because SymbiYosys refused its two clock edges there.
