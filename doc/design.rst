@@ -1675,7 +1675,7 @@ The layouts so far, from ``make pnr-report`` over their build folders:
      - +262 / +59 ps
      - +510 / +4 ps
      - 0
-     - 1 h 45 min, 21.7 GB
+     - 1 h 34 min, 21.7 GB
      - ``make pnr SFEC_TOP=sfec_dma_read``
    * - ``sfec_ldcore``, 32 lanes
      - 49,272 and 30 macros, 14,052 um2
