@@ -492,13 +492,16 @@ void Env::settle_harq_reads() {
 }
 
 // HARQ_CTRL[0] WITH JOBS IN FLIGHT
-// The clear takes effect somewhere between the register write being presented and its
-// response. A combining check lies after the job's descriptor read and after the decision of
-// every earlier write-back job on its region, and before its first HARQ read or, without one,
-// its completion record. A poison decision lies after the decisions of earlier write-back jobs
-// on its region and before the completion record. When every beat of the write-back was
-// acknowledged, it takes effect kDecisionDelay cycles after the last response, or later behind
-// other decisions (decision_bound). Otherwise it follows the job's first error response.
+// The clear takes effect in some cycle from the one in which the register write is accepted
+// (AW and W both taken) to the one in which its response is taken, both included. A decision
+// in the same cycle is applied after it, so a decision is before the clear only when its last
+// possible cycle precedes the acceptance, and after it from the response cycle on. A combining
+// check lies after the job's descriptor read and after the decision of every earlier write-back
+// job on its region, and no later than its first HARQ read or, without one, its completion
+// record. A poison decision lies after the decisions of earlier write-back jobs on its region
+// and before the completion record. When every beat of the write-back was acknowledged, it
+// takes effect kDecisionDelay cycles after the last response, or later behind other decisions
+// (decision_bound). Otherwise it follows the job's first error response.
 static constexpr uint64_t kDecisionDelay = 4;
 static constexpr uint64_t kDecisionSpacing = 5;
 
@@ -506,9 +509,10 @@ void Env::clear_poison_table() {
   if (clear_.active) sim.fail("HARQ_CTRL[0] written again before the jobs in flight at the last write completed");
   if (harq.sticky() && !in_flight_[0].empty())
     sim.fail("the harness does not follow a clear of the sticky flag with jobs in flight");
-  clear_.begin = sim.cycle;
   regs.write(SFEC_HARQ_CTRL, 1);
-  clear_.end = sim.cycle;
+  clear_.presented = regs.write_presented;
+  clear_.begin = regs.write_accepted;
+  clear_.end = regs.write_answered;
   sticky_setter_ = -1;
   if (in_flight_[0].empty()) {
     harq.clear();
@@ -518,8 +522,10 @@ void Env::clear_poison_table() {
   clear_.jobs.clear();
   for (Job* job : in_flight_[0]) clear_.jobs.insert(job->id);
   clear_.after = sfec::HarqState();
-  sim.note("HARQ_CTRL[0] written in cycles %llu to %llu with %zu ring 0 jobs in flight",
-           (unsigned long long)clear_.begin, (unsigned long long)clear_.end, clear_.jobs.size());
+  sim.note("HARQ_CTRL[0] presented in cycle %llu, accepted in cycle %llu and answered in cycle %llu with %zu ring 0 "
+           "jobs in flight",
+           (unsigned long long)clear_.presented, (unsigned long long)clear_.begin, (unsigned long long)clear_.end,
+           clear_.jobs.size());
 }
 
 sfec::HarqState* Env::clear_check_state(Job& job, uint32_t got_status) {
@@ -536,7 +542,9 @@ sfec::HarqState* Env::clear_check_state(Job& job, uint32_t got_status) {
     sim.note("job %s: combining check by cycle %llu, before HARQ_CTRL[0]", name, (unsigned long long)hi);
     return &harq;
   }
-  if (lo > clear_.end) {
+  // The check follows the descriptor read strictly, and an earlier decision from the response
+  // cycle on is itself after the clear.
+  if (lo >= clear_.end) {
     job.check_order = Job::ClearAfter;
     sim.note("job %s: combining check from cycle %llu, after HARQ_CTRL[0]", name, (unsigned long long)lo);
     return &clear_.after;
@@ -550,6 +558,18 @@ sfec::HarqState* Env::clear_check_state(Job& job, uint32_t got_status) {
            after_blocks ? "blocks" : "allows", got_status);
   if (before_blocks != after_blocks && (got_status == SFEC_STATUS_HARQ_DEP) == before_blocks) return &harq;
   return &clear_.after;
+}
+
+// First cycle in which the decision of a job can take effect when every HARQ beat of it was
+// acknowledged, the last in cycle last_ack
+uint64_t Env::decision_start(const Job& job, uint64_t last_ack) const {
+  uint64_t lo = last_ack + kDecisionDelay;
+  for (auto& other : jobs)
+    if (other->done && other.get() != &job && other->ring == 0 && other->plan.valid &&
+        other->plan.desc.harq_writeback && other->decides &&
+        other->harq_region.overlaps(job.harq_region.lo, job.harq_region.hi))
+      lo = std::max(lo, other->decision_lo);
+  return lo;
 }
 
 // Latest cycle in which the decision of a job can take effect when every HARQ beat of it was
@@ -645,7 +665,7 @@ void Env::clear_decision(Job& job, const sfec::JobResult& result) {
   if (!result.poisoned && !result.released) return;
   const char* name = job.name.c_str();
   const char* kind = result.poisoned ? "poisoning" : "clean release";
-  if (lo > clear_.end) {
+  if (lo >= clear_.end) {
     job.decision_order = Job::ClearAfter;
     sfec::apply_decision(clear_.after, result);
     sim.note("job %s: %s from cycle %llu, after HARQ_CTRL[0]", name, kind, (unsigned long long)lo);
@@ -667,8 +687,8 @@ void Env::clear_decision(Job& job, const sfec::JobResult& result) {
     return true;
   };
   if (!same(applied, clear_.after))
-    sim.fail("job %s: its %s lies between cycles %llu and %llu and HARQ_CTRL[0] was written in cycles %llu to %llu; "
-             "the test must keep them apart",
+    sim.fail("job %s: its %s lies between cycles %llu and %llu and HARQ_CTRL[0] was accepted in cycle %llu and "
+             "answered in cycle %llu; the test must keep them apart",
              name, kind, (unsigned long long)lo, (unsigned long long)hi, (unsigned long long)clear_.begin,
              (unsigned long long)clear_.end);
 }

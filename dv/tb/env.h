@@ -89,8 +89,10 @@ class Env {
   // HARQ_CTRL[0], with or without ring 0 jobs in flight
   void clear_poison_table();
   bool clear_pending() const { return clear_.active; }
+  uint64_t clear_presented() const { return clear_.presented; }
   uint64_t clear_begin() const { return clear_.begin; }
   uint64_t clear_end() const { return clear_.end; }
+  uint64_t decision_start(const Job& job, uint64_t last_ack) const;
   uint64_t decision_bound(const Job& job, uint64_t last_ack, size_t* others = nullptr) const;
 
   Sim sim;
@@ -155,7 +157,8 @@ class Env {
   // with the decisions taken after the clear, for checks taken after it.
   struct PoisonClear {
     bool active = false;
-    uint64_t begin = 0;  // register write presented
+    uint64_t presented = 0;
+    uint64_t begin = 0;  // register write accepted, AW and W both taken
     uint64_t end = 0;    // its response taken
     std::set<int> jobs;  // ring 0 jobs in flight at the write
     sfec::HarqState after;

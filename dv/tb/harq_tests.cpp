@@ -365,6 +365,7 @@ void require_status(Env& env, const char* name, bool dependent) {
 void test_clear_flight(Env& env) {
   using namespace clear_flight;
   start(env);
+  env.regs.bready_high = true;
   uint64_t never = ~0ull;
   uint64_t release1 = never, release2 = never, release3 = never;
 
@@ -458,6 +459,7 @@ void test_clear_flight(Env& env) {
   post(env, {"w3", "k3"});
   step_until(env, [&] { return env.axi.b_holds[hold3].held > 0; }, "the write-back of job w3");
   if (x3.done) env.sim.fail("job x3 completed before the clear; its payload response was not held");
+  env.regs.no_gaps_once = true;
   env.clear_poison_table();
   release3 = env.clear_end() + kReleaseDelay;
   wait_done(env, {"x3", "m3", "w3", "k3"});
@@ -472,9 +474,12 @@ void test_clear_flight(Env& env) {
   require_status(env, "o3", true);
   env.sim.note("job m3 %s", status(env.job("m3")) == SFEC_STATUS_HARQ_DEP ? "completed HARQ_DEP" : "combined");
 
-  // Round 4: x4 fails on Q4 with its payload response held, and the clear is presented in
+  // Round 4: x4 fails on Q4 with its payload response held, and the clear is accepted in
   // the first cycle after the latest one in which the specification lets its poisoning take
-  // effect. The clear must remove that poisoning, so n4 combines.
+  // effect. The clear must remove that poisoning, so n4 combines. The write is presented as
+  // many cycles ahead as the register port took to accept the clear of round 3, and its
+  // response is taken as soon as it is offered, so that the clear's window ends early.
+  uint64_t latency = env.clear_begin() - env.clear_presented();
   run(env, {"q4"});
   Job& x4 = env.job("x4");
   fail_harq_write(env, x4);
@@ -493,19 +498,69 @@ void test_clear_flight(Env& env) {
   uint64_t bound = 0;
   step_until(env, [&] {
     bound = env.decision_bound(x4, x4_ack);
-    return bound && env.sim.cycle > bound;
+    return bound && env.sim.cycle + latency > bound;
   }, "the end of job x4's decision window");
+  if (env.sim.cycle + latency != bound + 1)
+    env.sim.fail("the register port takes %llu cycles to accept a write, too long to place the clear in cycle %llu",
+                 (unsigned long long)latency, (unsigned long long)(bound + 1));
   if (x4.done) env.sim.fail("job x4 completed before the clear; its payload response was not held");
-  env.sim.note("job x4: last HARQ write response in cycle %llu, decision by cycle %llu, clear presented in cycle %llu",
-               (unsigned long long)x4_ack, (unsigned long long)bound, (unsigned long long)env.sim.cycle);
   env.regs.no_gaps_once = true;
   env.clear_poison_table();
+  env.sim.note("job x4: last HARQ write response in cycle %llu, decision by cycle %llu, clear accepted in cycle %llu "
+               "and answered in cycle %llu",
+               (unsigned long long)x4_ack, (unsigned long long)bound, (unsigned long long)env.clear_begin(),
+               (unsigned long long)env.clear_end());
+  if (env.clear_begin() != bound + 1)
+    env.sim.fail("HARQ_CTRL[0] was accepted in cycle %llu, not in cycle %llu right after job x4's decision bound",
+                 (unsigned long long)env.clear_begin(), (unsigned long long)(bound + 1));
   release4 = env.clear_end() + kReleaseDelay;
   wait_done(env, {"x4"});
   env.axi.on_write_done = done_before;
   run(env, {"n4"});
   require_order(env, x4, Job::ClearNone, Job::ClearBefore);
   require_status(env, "n4", false);
+
+  // Round 5: x5 fails on Q5 like x4, and the clear's response is taken in the first cycle in
+  // which x5's poisoning may take effect. The poisoning comes after the clear or in its cycle,
+  // so it stays and n5 is HARQ_DEP. The write is presented as early before that cycle as the
+  // clear of round 4 took from presentation to response.
+  uint64_t turnaround = env.clear_end() - env.clear_presented();
+  run(env, {"q5"});
+  Job& x5 = env.job("x5");
+  fail_harq_write(env, x5);
+  uint64_t release5 = never;
+  hold(env, out_range(x5), 2, release5);
+  post(env, {"x5"});
+  uint64_t x5_beats = x5.plan.c * ((x5.plan.new_span * 6ull + 511) / 512), x5_acked = 0, x5_ack = 0;
+  env.axi.on_write_done = [&, done_before](const WriteBurst& burst) {
+    if (burst.id == 1 && harq_range(x5).overlaps(burst.address, burst.address + 64ull * burst.beats)) {
+      x5_acked += burst.beats;
+      x5_ack = env.sim.cycle;
+    }
+    done_before(burst);
+  };
+  step_until(env, [&] { return x5_acked >= x5_beats; }, "the last HARQ write response of job x5");
+  uint64_t first = env.decision_start(x5, x5_ack);
+  if (env.sim.cycle + turnaround > first)
+    env.sim.fail("the register port takes %llu cycles to answer a write, too long to answer the clear in cycle %llu",
+                 (unsigned long long)turnaround, (unsigned long long)first);
+  step_until(env, [&] { return env.sim.cycle + turnaround == first; }, "the cycle to present the clear");
+  if (x5.done) env.sim.fail("job x5 completed before the clear; its payload response was not held");
+  env.regs.no_gaps_once = true;
+  env.clear_poison_table();
+  env.sim.note("job x5: last HARQ write response in cycle %llu, decision from cycle %llu, clear accepted in cycle "
+               "%llu and answered in cycle %llu",
+               (unsigned long long)x5_ack, (unsigned long long)first, (unsigned long long)env.clear_begin(),
+               (unsigned long long)env.clear_end());
+  if (env.clear_end() != first)
+    env.sim.fail("HARQ_CTRL[0] was answered in cycle %llu, not in cycle %llu in which job x5's poisoning may first "
+                 "take effect", (unsigned long long)env.clear_end(), (unsigned long long)first);
+  release5 = env.clear_end() + kReleaseDelay;
+  wait_done(env, {"x5"});
+  env.axi.on_write_done = done_before;
+  run(env, {"n5"});
+  require_order(env, x5, Job::ClearNone, Job::ClearAfter);
+  require_status(env, "n5", true);
 
   require_hit(env);
   check_sticky(env, false, "at the end");

@@ -160,6 +160,7 @@ void AxiLite::start_write(uint32_t address, uint32_t data, uint8_t strobe) {
   aw_address_ = address;
   w_data_ = data;
   w_strobe_ = strobe;
+  write_presented = write_accepted = write_answered = 0;
 }
 
 uint32_t AxiLite::read(uint32_t address, uint8_t* resp) {
@@ -184,8 +185,9 @@ void AxiLite::drive() {
   if (write_pending_ && !aw_done_ && !awvalid_) awvalid_ = eager || !sim_.chance(gap_probability);
   if (write_pending_ && !w_done_ && !wvalid_) wvalid_ = eager || !sim_.chance(gap_probability);
   rready_ = eager || sim_.chance(ready_probability);
-  bready_ = eager || sim_.chance(ready_probability);
+  bready_ = eager || (bready_high && write_pending_) || sim_.chance(ready_probability);
   no_gaps_once = false;
+  if (write_pending_ && !write_presented && (awvalid_ || wvalid_)) write_presented = sim_.cycle;
 
   top->s_axil_araddr = arvalid_ ? ar_address_ : uint32_t(sim_.uniform(0, 0xFFF)) & ~3u;
   top->s_axil_arvalid = arvalid_;
@@ -219,6 +221,7 @@ void AxiLite::sample() {
     wvalid_ = false;
     w_done_ = true;
   }
+  if (write_pending_ && aw_done_ && w_done_ && !write_accepted) write_accepted = sim_.cycle;
   if (top->s_axil_rvalid && rready_) {
     if (!read_pending_ || !ar_done_) sim_.fail("AXI4-Lite read data without a read request");
     last_rdata = top->s_axil_rdata;
@@ -228,6 +231,7 @@ void AxiLite::sample() {
   if (top->s_axil_bvalid && bready_) {
     if (!write_pending_ || !aw_done_ || !w_done_) sim_.fail("AXI4-Lite write response before the write");
     last_bresp = top->s_axil_bresp;
+    write_answered = sim_.cycle;
     write_pending_ = false;
   }
 }

@@ -99,9 +99,14 @@ class AxiLite : public Agent {
   double gap_probability = 0.3;
   double ready_probability = 0.7;
   bool no_gaps_once = false;
+  bool bready_high = false;  // BREADY held high while a write awaits its response
   uint32_t last_rdata = 0;
   uint8_t last_rresp = 0;
   uint8_t last_bresp = 0;
+  // First VALID, acceptance and response cycles of the last write
+  uint64_t write_presented = 0;
+  uint64_t write_accepted = 0;
+  uint64_t write_answered = 0;
 
  private:
   Sim& sim_;
