@@ -353,12 +353,16 @@ jobs in flight (below), every job has exactly one expected result.
 what the clear does to the table, but not where it falls among the steps of those
 jobs, so ``Env`` places each step between bounds it sees at the ports:
 
-- The clear takes effect between the cycle the register write is presented and the
-  cycle its response is taken.
+- The clear takes effect in a cycle from the one in which its register write is
+  accepted (AW and W both taken) to the one in which its response is taken, both
+  included. A decision in the same cycle is applied after it, so a decision is before
+  the clear only when it falls wholly before the acceptance, and after it from the
+  response cycle on.
 - A job's combining check comes after its descriptor read and after the decisions of
   the earlier write-back jobs on its region. It comes before the job's first HARQ
   read, when no other job in flight could have issued that read, and otherwise before
-  its completion record.
+  its completion record. It is after the clear when the descriptor read or one of
+  those decisions falls in the response cycle or later.
 - A poison decision comes after the decisions of the earlier write-back jobs on its
   region and before its completion record. When every beat of the write-back was
   acknowledged, it comes 4 cycles after the last HARQ write response at the earliest
@@ -1223,17 +1227,20 @@ Test targets
        ``sync`` a retransmission on a third, unpoisoned process must be HARQ_DEP, and
        after ``HARQ_CTRL[0]`` the same process must combine
    * - ``test-top-harq-clear-flight``
-     - ``HARQ_CTRL[0]`` written with jobs in flight, in four rounds: before the
+     - ``HARQ_CTRL[0]`` written with jobs in flight, in five rounds: before the
        combining jobs are fetched while a failing write-back on their process holds its
-       B response, while blocks decode, while HARQ write responses are held, and in the
-       first cycle after the latest one in which a poisoning may take effect.
-       A poisoning taken after the clear stays, so the combining jobs behind it are
-       HARQ_DEP, and one taken before it is removed. A job fetched before the clear
-       whose check waits behind a held clean write-back must combine, although a
-       trimmed entry still covered its region at the fetch. Jobs on processes that were
-       never poisoned combine, and a job not ordered against the clear may combine or
-       fail. The test fails when a step it aims at one side of the clear falls on the
-       other.
+       B response, while blocks decode, while HARQ write responses are held, accepted in
+       the first cycle after the latest one in which a poisoning may take effect, and
+       answered in the first cycle in which a poisoning may take effect. The last two
+       rounds present the write as far ahead as the clear before them took to be
+       accepted or answered, with BREADY high, and fail when it misses the cycle aimed
+       at. A poisoning taken after the clear or in its cycle stays, so the combining
+       jobs behind it are HARQ_DEP, and one taken before it is removed. A job fetched
+       before the clear whose check waits behind a held clean write-back must combine,
+       although a trimmed entry still covered its region at the fetch. Jobs on
+       processes that were never poisoned combine, and a job not ordered against the
+       clear may combine or fail. The test fails when a step it aims at one side of the
+       clear falls on the other.
    * - ``test-top-throughput-retx1``
      - 200 single-block retransmissions at Z = 384, each on its own process,
        combining with write-back over values stored by an untimed first pass, at the
@@ -1470,9 +1477,15 @@ What is not verified
   At the top level, HARQ data are compared with the model.
 - ``test-top-harq-clear-flight`` rests on the bounds given under Top-level harness.
   The specification places a combining check only among the steps of its job, so the
-  harness bounds it by what it sees at the ports. The clear is taken to act as early as
-  the cycle its register write is presented, so a poison decision that comes a few
-  cycles later than the specification allows can go unseen.
+  harness bounds it by what it sees at the ports. It also lets the clear take effect in
+  any cycle from the acceptance of its register write to the response, which the
+  design gives 2 cycles after the acceptance. The fourth round is therefore sure to
+  see a poison decision only from 3 cycles past the specification's bound. With the
+  bound cut in a copy of the harness the test fails at 3 cycles and passes at 1 and 2,
+  so the design's clear acts in the response cycle and a decision 1 or 2 cycles late
+  goes unseen. The fifth round sees a poisoning that takes effect 1 cycle sooner than
+  4 cycles after its last B response, and a clear that acts 1 cycle after its
+  response.
 - HARQ reads cannot be given to one job where the stored spans of jobs in flight
   overlap, so a read by a HARQ_DEP job is found by the per-beat count and named only
   where no other job in flight shares the beat (see Top-level harness).
@@ -1571,7 +1584,8 @@ order of events.
      - Result
    * - ``test-top-harq-clear-flight``, ``HARQ_CTRL[0]`` written before fetch, during
        decode and during write-back of combining and write-back jobs, B responses held,
-       and right after the latest cycle of a poisoning decision
+       accepted right after the latest cycle of a poisoning decision, and answered in
+       its first cycle
      - the interface specification's results
      - every job's status and data as specified
    * - ``test-top-harq-tag-wrap``, HARQ write-back decided in the cycle after an older
