@@ -968,11 +968,12 @@ E = 1,000) takes 2,387 cycles from its first input beat to its last output beat
 (``make test-pscl``), against the requirement of 4,096. The walk does not depend on
 the LLR values, so every codeword with the same kind map takes the same time.
 
-Before the groups had their own read-address registers, the default build synthesized
-to 643,908 cells (``make synth SFEC_TOP=sfec_pscl``). On the mapped netlist its worst
-path was the path-memory read address, which one gate drove to all 90 tiles, at
-−373.0 ps, and after electrical repair the worst slack was +473.8 ps. The default
-build with the registers has not been synthesized yet.
+Before the groups had their own read-address registers, the default build had its worst
+path at the path-memory read address, which one gate drove to all 90 tiles, at −373.0 ps
+on the mapped netlist. With the registers the default build synthesizes to 652,893 cells
+with 104 register-file tiles (``make synth SFEC_TOP=sfec_pscl``). Its worst slack is
++468.4 ps on the mapped netlist and after electrical repair, at an output port, and its
+worst path between registers, in the path ordering, has +618.9 ps.
 
 Reduced sizes
 ~~~~~~~~~~~~~
@@ -981,10 +982,13 @@ For layout the unit can be built with 16 lanes per path and codes up to N = 256
 (``make synth SFEC_TOP=sfec_pscl SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8``). Nodes of 16
 to 128 LLRs then sit in the path memory, which keeps the 15 words of the default build
 at 1,024 bits a word, in three groups. The channel memory is read a quarter row at a
-time, and at 3,072 bits it is built from flops. This build synthesizes to 240,088 cells
-with 23 register-file tiles. Its worst slack is +709.1 ps on the mapped netlist and
+time, and at 3,072 bits it is built from flops. This build synthesizes to 239,480 cells
+with 23 register-file tiles. Its worst slack is +672.2 ps on the mapped netlist and
 after electrical repair, at an output port, and its worst path between registers has
-+905.6 ps.
++866.7 ps. The smallest legal build, 8 lanes per path and codes up to N = 128
+(``make synth SFEC_TOP=sfec_pscl SFEC_PSCL_LANES=8 SFEC_PSCL_LOG2N=7``), synthesizes to
+178,446 cells with 6 tiles, with +737.8 ps at an output port and +972.6 ps between
+registers.
 
 A reduced build takes rate-1 nodes only up to one word, 16 positions, and splits a
 larger all-information node, as the interface specification sets for such builds
@@ -1250,16 +1254,21 @@ Synthesis and timing. The worst slack is taken after the electrical repair of
      - 13,807
      - +217.5 ps
      - ``make synth SFEC_TOP=sfec_ldcore SFEC_LANES=32``
-   * - ``sfec_pscl``, earlier tree, before the per-group read-address registers
-     - 643,908
-     - 85,243
-     - +474 ps
+   * - ``sfec_pscl``
+     - 652,893
+     - 84,766
+     - +468 ps
      - ``make synth SFEC_TOP=sfec_pscl``
    * - ``sfec_pscl``, 16 processing elements per path, N up to 256
-     - 240,088
-     - 30,846
-     - +709 ps
+     - 239,480
+     - 30,490
+     - +672 ps
      - ``make synth SFEC_TOP=sfec_pscl SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8``
+   * - ``sfec_pscl``, 8 processing elements per path, N up to 128
+     - 178,446
+     - 22,023
+     - +738 ps
+     - ``make synth SFEC_TOP=sfec_pscl SFEC_PSCL_LANES=8 SFEC_PSCL_LOG2N=7``
 
 - For ``sfec_harq`` and ``sfec_ldctl`` the worst path runs from or to a port and is
   measured against the 0.9 ns port budget. In ``sfec_harq`` it runs from the read
@@ -1280,14 +1289,10 @@ Synthesis and timing. The worst slack is taken after the electrical repair of
   lanes). The 384-lane run took 43 minutes and 3.1 GB.
 - The output buffer of ``sfec_ldctl`` is built from flops (eight arrays of 96 x 22),
   which adds about 100,000 cells and 11,000 um2 to the unit.
-- The full-size ``sfec_pscl`` figures are from the RTL before every path-memory group
-  got its own read-address register (see Memories and timing under Polar list
-  decoder). That build has not been synthesized since.
-- The reduced ``sfec_pscl`` has the registers and gives +709 ps both before and after
-  the repair, on an output port, and its worst path between registers has +906 ps.
-  The run took 1 hour 35 minutes on two shared cores with a peak of 1.3 GB. It
-  predates the move of each path's lanes into ``sfec_pscl_llr_path``, which changed
-  the hierarchy and no logic.
+- The three ``sfec_pscl`` builds have their worst path at an output port, from the
+  output stage. Their runs took 1 hour 3 minutes at 3.2 GB (default, two cores beside
+  the full-size top), 20 minutes at 1.3 GB and 12 minutes at 1.0 GB, and they hold for
+  the current tree.
 - In ``sfec_dma_read`` the worst path runs from a client's ready input through the
   return arbitration into the falling-edge read-enable and read-address registers of
   the slot buffer, half a cycle less the port budget. Paths out of those registers have
