@@ -858,9 +858,10 @@ bounded proof (BMC) covers only traces of its depth from reset.
        queues of two entries, and 15 minutes with queues and route FIFO of two entries
        and rings of two and four entries, without a result.
    * - ``formal-dma_read``
-     - ``sfec_dma_read`` with two clients and four slots, against a memory that
-       returns the bursts of different IDs in any order and interleaves their beats,
-       with SLVERR on chosen addresses
+     - ``sfec_dma_read`` with two clients and four slots, and again with two slots
+       and no floor for the second client, so that the first can hold both. The
+       memory returns the bursts of different IDs in any order, interleaves their
+       beats and answers SLVERR on chosen addresses.
      - Every beat a client receives is the next beat of its oldest request not yet
        returned, with the data of that address (zero with the error flag on an errored
        beat) and LAST on the burst's last beat. No burst is returned that was not
@@ -872,11 +873,17 @@ bounded proof (BMC) covers only traces of its depth from reset.
        step and its free inputs change only with a rising edge. The covers reach all
        four slots held in cycle 7 and each client's second burst in cycle 11, but a
        client's fifth burst, which reuses a slot-order entry, is not reached within 15
-       cycles. The bound therefore does not cover every slot state. The BMC took 2.0
-       minutes and the covers 2.5 minutes. The attempts that follow ran on the
-       earlier model of one step a cycle. PDR ran 20 minutes, 15 minutes with two
-       slots and 10 minutes with one client and two slots, without a result. k-induction of
-       depth 8 at two slots fails on the order property, because the wrapper ties no
+       cycles at four slots. At two slots a client's third burst reuses its first
+       entry. The two-slot BMC runs the same 14 cycles, and its reach task shows that
+       a beat of that burst is delivered within them, in cycle 14. The reach task
+       keeps only an assertion that no such beat is delivered and expects it to fail
+       (``expect fail``), because the solver of the covers needs about 14 minutes to
+       reach that step. A copy whose order pointer stops at the last entry instead of
+       wrapping fails the two-slot BMC in cycle 11. On a loaded machine ``make
+       formal-dma_read`` took 610 processor-seconds, and the two two-slot tasks alone
+       38. The attempts that follow ran on the earlier model of one step a cycle. PDR
+       ran 20 minutes, 15 minutes with two slots and 10 minutes with one client and two
+       slots, without a result. k-induction of depth 8 at two slots fails on the order property, because the wrapper ties no
        state of the design to its scoreboard. At two slots the covers reach a client's
        second burst in cycle 15, and each BMC step from cycle 13 on takes about three
        times as long as the one before.

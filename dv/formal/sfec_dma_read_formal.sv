@@ -3,8 +3,10 @@
 module sfec_dma_read_formal
   import sfec_pkg::*;
 #(
-    parameter int unsigned NumClients = 2,
-    parameter int unsigned NumSlots   = 4
+    parameter int unsigned NumClients         = 2,
+    parameter int unsigned NumSlots           = 4,
+    parameter int unsigned Floors[NumClients] = '{1, 1},
+    parameter int unsigned Caps  [NumClients] = '{3, 3}
 ) (
     input logic        clk,
 `ifdef FORMAL
@@ -19,9 +21,6 @@ module sfec_dma_read_formal
   localparam int unsigned SeqWidth = 3;
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned WaitLimit = 5;
-
-  localparam int unsigned Floors[NumClients] = '{1, 1};
-  localparam int unsigned Caps[NumClients] = '{3, 3};
 
   typedef logic [TagWidth-1:0] tag_t;
   typedef logic [SeqWidth-1:0] seq_t;
@@ -253,6 +252,17 @@ module sfec_dma_read_formal
         cover (pop && rsp_error[c] && wait_q != '0);
       end
     end
+
+`ifdef FORMAL_REACH
+    // ORDER ENTRY REUSE
+    // Burst NumSlots of a client takes its first order entry again. This assertion fails
+    // once a beat of that burst is delivered, and the reach task expects it to fail.
+    always_ff @(posedge clk) begin
+      if (rst_n && !start_q) begin
+        reuse_delivered : assert (!(pop && rsp_seq_q == seq_t'(NumSlots)));
+      end
+    end
+`endif
 
 `ifndef FORMAL
     a_no_extra_burst :
