@@ -948,6 +948,13 @@ bypass of the write buffer are in the proof. That the groups access their tiles 
 the plain RAM would is asserted by ``sfec_ram_1r1w_group_chk`` in every test, and
 ``formal-sim`` runs the real RAMs.
 
+We also ran the job once on the real RAMs, with two solver steps a cycle as in
+``formal-dma_read``. It proved the same properties to the same 12 cycles and reached
+every cover at twice its step, in 270 to 283 processor-seconds instead of 85 to 95.
+Mapped to gates and cut to the logic that an assertion, assumption or cover reads, that
+model kept no falling-edge register, because no property reads the beat data. The
+stand-in therefore leaves out nothing that this proof checks, and the job keeps it.
+
 Two planted faults in ``sfec_harq`` survive ``test-harq`` and are shown to be
 unobservable:
 
