@@ -103,6 +103,9 @@ class Bench {
         const unsigned restart = expected_.empty() ? next_ : expected_.front();
         std::printf("reset at cycle %llu with %u codewords in flight; resending from %s\n",
                     static_cast<unsigned long long>(cycle), lost, list_[restart].name.c_str());
+        if (expected_.empty() && beat_ == 0) {
+          fail("no codeword inside the decoder at the reset in cycle %llu", static_cast<unsigned long long>(cycle));
+        }
         reset(6);
         reset_at = 0;
         next_ = restart;
@@ -368,6 +371,10 @@ int main(int argc, char** argv) {
     bench.stall = stall;
     bench.reset_at = reset_at;
     bench.run(0, perf_first, false);
+    if (bench.reset_at) {
+      fail("the run ended in cycle %llu, before the reset in cycle %llu", static_cast<unsigned long long>(bench.cycle),
+           static_cast<unsigned long long>(reset_at));
+    }
   } else {
     bench.run(perf_first, static_cast<unsigned>(list.size()), true);
     for (const auto& [index, cycles] : bench.latencies) {
