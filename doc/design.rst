@@ -990,7 +990,9 @@ A reduced build takes rate-1 nodes only up to one word, 16 positions, and splits
 larger all-information node, as the interface specification sets for such builds
 (Build sizes). ``make test-pscl-reduced`` runs the unit testbench on codes up to
 N = 256, including codes with all-information nodes of 32 and 64 positions, against
-the model configured with the same sizes.
+the model configured with the same sizes. ``make test-pscl-smallest`` does the same
+at the smallest legal sizes, 8 lanes per path and codes up to N = 128, where rate-1
+nodes hold at most 8 positions.
 
 Polar encoder
 -------------

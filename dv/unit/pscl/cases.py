@@ -97,24 +97,29 @@ strong_prefix("saturated_metric", 40, 100)
 # RANDOM CODES
 index = 0
 while index < 40:
-    a = int(rng.integers(12, 1013 if not reduced else 120))
+    a = int(rng.integers(12, 1013 if not reduced else min(120, max_n - 20)))
     k = a + (6 if a <= 19 else 11)
     e = int(rng.integers(k + 3, min(4 * k + 200, 3000 if not reduced else max_n)))
     index += codeword(f"random{index}_a{a}_e{e}", a, e, snr_db=float(rng.uniform(-6.0, 4.0)))
 
 # RATE-1 NODES ABOVE THE BUILD'S LIMIT
-# High-rate codes whose all-information nodes of 32 and 64 positions a reduced build splits.
-# Their own generator keeps the shipped list as it was.
+# High-rate codes whose all-information nodes of 16 to 64 positions a reduced build splits, at
+# N = 256 and, for a build of codes up to 128, at N = 128. Their own generator keeps the
+# shipped list as it was.
 if reduced:
     shipped_rng = rng
     rng = np.random.default_rng(20261222)
-    for a, e in ((122, 143), (203, 220), (230, 250)):
+    if max_n >= 256:
+        noisy, single, channel = ((122, 143), (203, 220), (230, 250)), ((80, 128), (180, 200)), (203, 220)
+    else:
+        noisy, single, channel = ((90, 110), (100, 120), (110, 127)), ((80, 128), (85, 100)), (100, 120)
+    for a, e in noisy:
         for snr_db in (0.0, 2.0, 4.0):
             codeword(f"rate1_a{a}_e{e}_snr{snr_db:g}", a, e, snr_db=snr_db, scale=2.0)
-    for a, e in ((80, 128), (180, 200)):
+    for a, e in single:
         codeword(f"rate1_a{a}_e{e}_snr1", a, e, snr_db=1.0, scale=2.0)
-    codeword("rate1_a203_e220_channel", 203, 220, snr_db=3.0)
-    codeword("rate1_ties", 203, 220, shape="ties")
+    codeword(f"rate1_a{channel[0]}_e{channel[1]}_channel", *channel, snr_db=3.0)
+    codeword("rate1_ties", *channel, shape="ties")
     rng = shipped_rng
 
 mother_sizes = [n for n in (32, 64, 128, 256, 512, 1024) if n <= max_n]
@@ -150,7 +155,7 @@ if not reduced:
     codeword("target_a300_e1000", 300, 1000, snr_db=1.0, flags="target")
     codeword("target_a300_e1000_noisy", 300, 1000, snr_db=-2.0, flags="target")
 else:
-    for a, e in ((19, 250), (40, 250)):
+    for a, e in ((19, max_n - 6), (40, max_n - 6)):
         if not codeword(f"largest_a{a}_e{e}", a, e, snr_db=1.0):
             sys.exit(f"pscl reduced cases: A = {a}, E = {e} does not fit")
 
