@@ -27,6 +27,7 @@ all: lint test elab
 include dv/unit/model/unit.mk
 include $(sort $(filter-out dv/unit/model/unit.mk,$(wildcard dv/unit/*/unit.mk)))
 -include dv/tb/top.mk
+include dv/tb/reduced.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 
@@ -93,9 +94,9 @@ CI_LONG  := elab test-ldcore test-pscl test-dma test-tbcrc test-common lint test
 CI_FIRST := $(CI_LONG) $(MUTANT_TOP)
 CI_ORDER  = $(CI_FIRST) $(filter-out $(CI_FIRST),$(MUTANT_TARGETS) $(FORMAL_TARGETS) $(TESTS))
 
-# The top is built first, so that its verilation, which runs on one core, overlaps the
-# unit builds rather than running alone at the end
-CI_BUILDS = $(TOPTB_BIN) $(filter-out $(TOPTB_BIN),$(BUILDS))
+# The two tops are built first, so that their verilations, which run on one core each, overlap
+# the unit builds rather than running alone at the end
+CI_BUILDS = $(TOPTB_BIN) $(TOPTB_REDUCED_BIN) $(filter-out $(TOPTB_BIN) $(TOPTB_REDUCED_BIN),$(BUILDS))
 
 .PHONY: ci
 ci:

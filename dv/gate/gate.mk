@@ -17,24 +17,11 @@ GATE_SIZE_ARGS = +lanes=$(SFEC_LANES) +pscl_lanes=$(SFEC_PSCL_LANES) +pscl_max_l
 
 # THE SAME TEST ON THE RTL
 # The top is built at the netlist's sizes with its checkers, so a reduced top is shown to work
-# before its netlist exists. The flags are those of CI, which keep the compile short.
-GATE_RTL_DIR  := $(BUILD)/gate_rtl/$(SFEC_LANES)_$(PSCL_SIZES)
-GATE_RTL_BIN  := $(GATE_RTL_DIR)/obj/Vsfec_top
-GATE_RTL_SIZE := -GLanes=$(SFEC_LANES) -GPsclLanes=$(SFEC_PSCL_LANES) -GPsclMaxLog2N=$(SFEC_PSCL_LOG2N)
+# before its netlist exists
+GATE_RTL_SIZES := $(SFEC_LANES)_$(PSCL_SIZES)
 
-$(GATE_RTL_BIN): $(SIM_FILES) $(TOPTB_DEPS) $(SFEC_MODEL_LIB)
-	@mkdir -p $(GATE_RTL_DIR)
-	$(VERILATOR) $(GATE_RTL_SIZE) $(CI_TOPTB_FLAGS) --cc --exe --build -j $(GATE_JOBS) --assert -Wall -Wno-fatal \
-	  --x-assign unique --x-initial unique --top-module $(TOP) -Mdir $(GATE_RTL_DIR)/obj -o Vsfec_top \
-	  $(VERILATOR_OPT) -CFLAGS "-std=c++17 -I$(abspath dv/tb) -I$(SFEC_MODEL_INC) -I$(abspath include)" \
-	  rtl/lint.vlt $(SIM_FILES) $(abspath $(TOPTB_SRCS)) $(SFEC_MODEL_LIB) > $(GATE_RTL_DIR)/build.log 2>&1 \
-	  || (tail -40 $(GATE_RTL_DIR)/build.log; false)
-
-gate-rtl: $(GATE_RTL_BIN)
-	@mkdir -p $(GATE_RTL_DIR)/cases
-	$(PYTHON) dv/tests/encode_image.py $(GATE_CASE) $(GATE_RTL_DIR)/cases
-	$(GATE_RTL_BIN) +test=gate +cases=$(GATE_RTL_DIR)/cases +seed=401 $(GATE_SIZE_ARGS) +verilator+rand+reset+2 \
-	  +verilator+seed+401
+gate-rtl: $(call toptb_sized,$(GATE_RTL_SIZES))
+	$(call toptb_gate,$(GATE_RTL_SIZES))
 
 # HARNESS ON THE NETLIST
 # The netlist holds no checkers, so the harness and the reference model do all the checking.
