@@ -534,9 +534,10 @@ Unit testbenches
        1,023 before the subtraction, and one (strong inputs on the first E positions,
        weak past them) in which a surviving path saturates at 1,023 after it. Random gaps and stalls on both streams, two seeds,
        one with a reset in mid-decode after which the lost codewords are sent again,
-       ``in_ready`` and ``out_valid`` low in reset. A third run sends the N = 1,024,
-       A = 300, E = 1,000 codeword alone and fails above 4,096 cycles from the first
-       accepted input beat to the last output beat.
+       ``in_ready`` and ``out_valid`` low in reset. That run fails if it ends before the
+       reset or if no codeword is inside the decoder when the reset comes. A third run
+       sends the N = 1,024, A = 300, E = 1,000 codeword alone and fails above 4,096
+       cycles from the first accepted input beat to the last output beat.
    * - ``test-pscl-reduced``
      - ``sfec_pscl`` built with 16 processing elements per path and N up to 256, the
        configuration laid out for sign-off
@@ -547,6 +548,15 @@ Unit testbenches
        The generator fails unless at least three codewords decode otherwise in the model
        at each other ``PsclLanes``, so a decoder of other lanes than the model's fails.
        Three seeds, one with a reset in mid-decode
+   * - ``test-pscl-smallest``
+     - ``sfec_pscl`` built with 8 processing elements per path and N up to 128, the
+       smallest legal sizes
+     - the same checks on 73 codewords with N up to 128. Every code of the full list
+       that fits is included, with 40 random codes of this size and 13 high-rate
+       codewords with all-information nodes of 16 and 32 positions, which this build
+       splits into rate-1 nodes of 8. Five codewords decode otherwise in the model at
+       16 and at 32 lanes per path (64 lanes need codes up to 256). Three seeds, one
+       with a reset in mid-decode, and the cycles of two N = 128 codewords
    * - ``test-model``
      - the reference model
      - see Reference model above
@@ -968,6 +978,12 @@ branches are below 90% of the design, when a cover point of the plan is missed, 
 a test that simulates RTL left no data file. ``make coverage`` runs every test with
 ``COVERAGE=1`` and then ``coverage-check``.
 
+The builds at other sizes (``test-pscl-reduced``, ``test-pscl-smallest`` and
+``test-top-reduced``) write their data like the others and are merged by source
+line in the same way. Of their points, only three in ``sfec_pscl_load`` are missing
+from the shipped top, and the build of ``test-pscl-reduced`` has those, so they add
+hits to the figure and no points of their own.
+
 ``dv/coverage/summary.py`` counts a source point once however many instances carry it,
 and a point is hit if any instance in any test runs it. A source line is hit when a
 line point that spans it is hit. Branches are Verilator's branch points, the taken and
@@ -1324,6 +1340,12 @@ Test targets
      - ``sfec_pscl`` alone, with the cycle target of the N = 1,024 codeword
    * - ``test-pscl-reduced``
      - ``sfec_pscl`` at 16 processing elements per path and N up to 256
+   * - ``test-pscl-smallest``
+     - ``sfec_pscl`` at 8 processing elements per path and N up to 128
+   * - ``test-top-reduced``
+     - the test ``gate`` on the top built with 32 lanes, 16 processing elements per
+       path and N up to 256, where the Z = 72 decode and the N = 512 polar decode
+       complete with INVALID_PARAM (Gate-level tests)
    * - ``test-top-pdec-modes``
      - repetition, puncturing and shortening at every N from 32 to 1,024, with and
        without PC bits, and two low-SNR jobs
@@ -1374,7 +1396,11 @@ with. The macros are the models in ``rtl/common/macros``.
   RREADY must be high and ``irq`` zero, as the interface specification requires.
 - ``make gate-rtl`` builds the RTL top with its checkers at the given sizes and runs
   the test ``gate``, so that a reduced top is shown to work before its netlist
-  exists. ``test-top-gate`` runs the same test on the shipped top in CI.
+  exists. CI runs the same test on the shipped top (``test-top-gate``) and on the
+  RTL at the sizes of the synthesized reduced top (``test-top-reduced``, 32 lanes,
+  16 processing elements per path and N up to 256). Both targets build in
+  ``build/toptb_<Lanes>_<PsclLanes>_<PsclMaxLog2N>`` with the Verilator flags of CI,
+  and with coverage under ``COVERAGE=1``.
 
 The test ``gate`` posts seven jobs together. One on each ring fits every build: an
 LDPC decode of a single BG2 block with Z = 32 and three iterations, an LDPC encode of
@@ -1392,12 +1418,16 @@ sizes in the interface specification:
 
 The harness gives the model the build's sizes from ``+lanes``, ``+pscl_lanes`` and
 ``+pscl_max_log2n``, which ``gate-rtl`` and ``gate-test`` pass from ``SFEC_LANES``,
-``SFEC_PSCL_LANES`` and ``SFEC_PSCL_LOG2N``. Without them it takes the shipped sizes,
-as in ``test-top-gate``. Every record, payload and coded bit is compared with the
+``SFEC_PSCL_LANES`` and ``SFEC_PSCL_LOG2N``, and ``test-top-reduced`` from its own
+build sizes. Without them it takes the shipped sizes, as in ``test-top-gate``. Every record, payload and coded bit is compared with the
 model as in the other tests, and a job that the model turns away may touch no buffer.
 On a build below the shipped sizes the test fails unless each reduced size changes the
-model's result for some job of the case, so a harness told other sizes than the
-build's fails.
+model's result for some job of the case, so a harness told the shipped sizes on the
+reduced top fails. The case does not tell 32 lanes from 64 or 16 processing elements
+per path from 8, because the Z = 72 decode is turned away at both and the job with
+large all-information nodes decodes alike at both. Its polar decodes have N = 256 and
+N = 512, so on a build with codes up to 128 no polar decode is left to show the smaller
+rate-1 nodes, and the test fails there before it posts a job.
 
 Icarus reads the ASAP7 Verilog cell models of the flow (RVT), whose UDPs carry X.
 Verilator is two-state, so ``gate-test`` reads each cell instead as the function
@@ -1436,13 +1466,12 @@ so far:
 
    * - Run
      - Result
-   * - ``make gate-rtl SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8``
-     - fails on this tree's RTL, which does not apply the first two rules of Build
-       sizes. The decode with Z = 72 reads its LLRs at cycle 426. Without that job the
-       decode with N = 512 reads its LLRs at cycle 694, and told the shipped sizes the
-       harness sees the RTL complete Z = 72 as CRC_FAIL and the list decoder's checker
-       reject N = 512. The job with large all-information nodes matches the model at
-       16 lanes (OK, metric 1). Built and run in 2 minutes 29 seconds with two jobs
+   * - ``make test-top-reduced``, and ``make gate-rtl SFEC_LANES=32
+       SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8`` on the same build
+     - passes, the seven jobs complete in 2,190 cycles. The Z = 72 decode and the
+       N = 512 polar decode complete with INVALID_PARAM as the model gives, and the job
+       with large all-information nodes matches the model at 16 lanes (OK, metric 1).
+       Told the shipped sizes, the harness fails on the N = 512 job's completion
    * - ``make test-top-gate`` (384 lanes, N up to 1,024)
      - passes, the seven jobs complete in 2,425 cycles
    * - ``make gate-reset`` on the reduced netlist
