@@ -113,6 +113,7 @@ the output buffer (interface specification, Global registers).
 | The same for BG2 R = 0.9, points next to 1e-2 good to ±0.02 dB (one standard deviation) | 0.25 dB | +0.247 ± 0.018 dB (model 5.544 ± 0.011 dB, py3gpp 5.297 ± 0.014 dB) | `make bler-precise` |
 | SCL decoder, N = 1,024, L = 8, A = 300, E = 1,000, first input beat to last output beat | 4,096 cycles | 2,387 cycles | `make test-pscl` |
 | SCL decoder built for layout (16 processing elements per path, N up to 256), 85 codewords bit-exact with the model at the same sizes, N = 256, A = 40, E = 250 | | 788 cycles | `make test-pscl-reduced` |
+| SCL decoder at its smallest legal size (8 processing elements per path, N up to 128), 73 codewords bit-exact with the model at the same sizes | | passes, largest codes 520 and 621 cycles | `make test-pscl-smallest` |
 | BLER 1e-2 gap of the bit-exact model to a floating-point SCL decoder with L = 8, UCI A = 12, 19, 300 (E = 64, 240, 1,000), 20,000 frames or 100 errors a point | 0.25 dB | +0.03, +0.01, +0.02 dB | `make bler-polar` |
 | LDPC encode, BG1 Z = 384, rate near 1/3 and near 0.9, doorbell to completion | | 1,222 and 618 cycles for one block, 627 and 292 per block in a four-block TB | `make test-top-enc-cycles` |
 | Polar encode, DCI AL 1 and AL 16, doorbell to completion | | 93 and 96 cycles for one job, 72 and 73 per job back to back | `make test-top-enc-cycles` |
@@ -121,13 +122,13 @@ the output buffer (interface specification, Global registers).
 | Cover points of the test plan reached | all | 33 of 33 | `make coverage-check` in `make ci` |
 | Planted faults, M01 to M55 (M55 placed by hand on the busy counters) | caught, or proved equivalent, at most two waived | every row caught except M05, M06, M32 and M38 (proved equivalent by eqy), M33 (proved unobservable) and M18 and M30 (waived) | `make mutant-<id>` in `make ci` |
 | Formal, host completion writes, FIFOs, planted fault M33 | proof | proved for traces of any length | `make formal-host_cpl`, `formal-fifo`, `formal-m33` |
-| Formal, descriptor fetch, DMA read order and progress, HARQ interlock | proof | bounded, 16, 14 and 12 cycles from reset | `make formal-host_fetch`, `formal-dma_read`, `formal-harq` |
-| Synthesis of every unit alone at the slow corner before placement (`sfec_pscl` from an earlier tree) | 3.0 ns | met, lowest slack +177.8 ps (`sfec_ldcore`, 384 lanes) | `make synth SFEC_TOP=<unit>` |
+| Formal, descriptor fetch, DMA read order and progress, HARQ interlock | proof | bounded, 16, 14 and 12 cycles from reset, DMA read also at two slots through the reuse of a slot-order entry | `make formal-host_fetch`, `formal-dma_read`, `formal-harq` |
+| Synthesis of every unit alone at the slow corner before placement | 3.0 ns | met, lowest slack +177.8 ps (`sfec_ldcore`, 384 lanes), `sfec_pscl` +468.4 ps with 652,893 cells | `make synth SFEC_TOP=<unit>` |
 | Synthesis of `sfec_top`, 384 lanes, earlier tree, the same corner | 3.0 ns | met, +108.3 ps, 2,737,853 cells | `make synth` |
 | Layout of whole units, `sfec_host` and `sfec_tbcrc_enc` | every net routed, no router DRC, no negative slack at WC and BC | both clean | `make pnr SFEC_TOP=<unit>` |
 | Layout at reduced size, `sfec_ldcore` at 32 lanes | the same | global routing reached, not routed | `make pnr SFEC_TOP=sfec_ldcore SFEC_LANES=32` |
 | Layout in pieces, every other unit (`sfec_ldctl` at 32 lanes, `sfec_pscl` at 16 processing elements per path and N up to 256) | the same for every piece | `sfec_dma` complete (read and write engines clean, the read engine with +262 ps at WC after 21.7 GB of detailed routing) and `sfec_ldctl` complete (dispatch and engine controller clean). Also clean are two of five pieces of `sfec_ldrr` (align, read-out), the job control of `sfec_penc` and the lanes of one `sfec_pscl` path. No other piece has been laid out | `make pnr` with the variables of the design notes |
-| Test `gate` on the RTL at 32 lanes, 16 processing elements per path and N up to 256, with a Z = 72 decode and an N = 512 polar decode that such a build rejects | model's results | 7 jobs pass in 2,190 cycles | `make gate-rtl SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` |
+| Test `gate` on the RTL at 32 lanes, 16 processing elements per path and N up to 256, with a Z = 72 decode and an N = 512 polar decode that such a build rejects | model's results | 7 jobs pass in 2,190 cycles | `make test-top-reduced` in `make ci` |
 | Gate-level, reduced top (32 lanes, reduced list decoder), netlist of an earlier tree, with the four-job gate case of that tree | test `gate` passes, every control output known from X | passes (1,685 cycles), passes | `make gate-test`, `make gate-reset` |
 | CI time on a clean clone, two cores (`taskset -c 0,1`), empty home folder, nothing else running on the 8-core machine | half an hour | 31 min 48 s, 176 passed and none failed, 55.0 processor-minutes of targets | `.ci/run` |
 
@@ -148,24 +149,23 @@ notes. `make bler` and `make bler-polar` run outside CI.
   at WC after layout.
 - The HARQ beat buffers and the accumulation store of rate recovery are built of the
   same groups, and none of them has been laid out. `make formal-harq` reads a plain
-  stand-in for the grouped RAM, because SymbiYosys refused its two clock edges there.
-  The group registers are checked by `sfec_ram_1r1w_group_chk` in every simulation.
-- The full-size `sfec_pscl` has not been synthesized since each path-memory group got
-  its own read-address register, so the −373 ps at the tile address pins is not shown
-  to be gone.
+  stand-in for the grouped RAM. A run on the real RAMs with both clock edges proved the
+  same in three times the processor time, because no property reads the beat data.
 - The paths between the eight layout pieces of the reduced `sfec_pscl` are timed only in
-  the synthesis of the whole reduced unit, which predates the move of its lanes into
-  their own module. Its smallest legal size (8 per path, N up to 128) is neither tested
-  nor synthesized.
+  the synthesis of the whole reduced unit (+672.2 ps, `make synth SFEC_TOP=sfec_pscl
+  SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8`), not after layout.
 - The gate-level netlist is from an earlier tree, before the per-group read addresses
   of `sfec_pscl`, the build-size checks and the grouped RAMs, so `make gate-test` and
   `make gate-reset` have not run on the current RTL. The full-size top has no
   gate-level run.
-- The rejection of Z above the lanes and of N above the list decoder's size in smaller
-  builds runs only in `make gate-rtl`, outside CI, because CI builds the shipped sizes.
+- The gate case fails a harness given the wrong Z limit or list-decoder size only for
+  some wrong sizes (not for 64 lanes or 8 lanes per path on the 32, 16 and 256 build),
+  and it cannot run on a build with N up to 128, because its polar decodes have N of
+  256 and 512.
 - The fetch, DMA read and HARQ interlock proofs are bounded, because longer or unbounded
-  runs gave no result in time. They miss a ring's index wrap, the reuse of a slot-order
-  entry, a full poison table and a batch closed by count or room. The bound checkers
+  runs gave no result in time. They miss a ring's index wrap, a full poison table and a
+  batch closed by count or room, and they reach the reuse of a slot-order entry only at
+  two slots and in the last cycle of the bound. The bound checkers
   check the same properties in simulation.
 - That `sfec_harq` takes the pack data only with its valid is argued, not proved, in
   the M33 proof. M44 does not show at the ports and is caught by an assertion only.
@@ -176,9 +176,10 @@ notes. `make bler` and `make bler-polar` run outside CI.
   target lies within one standard deviation.
 - A combining job on another region, rung before a job that sets the HARQ sticky flag
   completes, may combine or fail with HARQ_DEP, as the specification allows.
-- The harness takes a HARQ_CTRL[0] clear to act as early as its register write is
-  presented, so a poison decision up to about 2 cycles later than the specification's
-  bound can go unseen in `test-top-harq-clear-flight` (shown by cutting the bound).
+- The specification lets a HARQ_CTRL[0] clear take effect in any cycle from the
+  acceptance of its write to its response, 2 cycles later in this design, so a poison
+  decision up to 2 cycles later than the specification's bound goes unseen in
+  `test-top-harq-clear-flight` (shown by cutting the harness's bound).
 - A read by a HARQ_DEP job is caught by a per-beat count but named only where no other
   job in flight shares the beat, because one AXI ID serves every job's HARQ reads.
 - Packed Z = 96 blocks reach 5.63 Gb/s, because a bank's four read-outs share one CRC
