@@ -25,8 +25,8 @@ FORMAL_SIM_dma_read   := rtl/pkg/sfec_pkg.sv rtl/common/sfec_ram_1r1w.sv rtl/com
   rtl/common/macros/fakeregfile_128x64.sv rtl/common/macros/fakeregfile_64x64.sv \
   rtl/common/macros/fakeregfile_32x46.sv rtl/dma/sfec_dma_arbiter.sv rtl/dma/sfec_dma_read.sv \
   dv/formal/sfec_dma_read_formal.sv
-FORMAL_SIM_host_fetch := $(FORMAL_HOST_FILES) dv/formal/sfec_host_fetch_formal.sv
-FORMAL_SIM_host_cpl   := $(FORMAL_HOST_FILES) dv/formal/sfec_host_cpl_formal.sv
+FORMAL_SIM_host_fetch := $(FORMAL_HOST_FILES) dv/formal/sfec_formal_start.sv dv/formal/sfec_host_fetch_formal.sv
+FORMAL_SIM_host_cpl   := $(FORMAL_HOST_FILES) dv/formal/sfec_formal_start.sv dv/formal/sfec_host_cpl_formal.sv
 FORMAL_SIM_harq       := rtl/pkg/sfec_pkg.sv rtl/harq/sfec_harq_pkg.sv rtl/intf/sfec_cb_if.sv \
   rtl/intf/sfec_llr_if.sv rtl/intf/sfec_dma_rd_if.sv rtl/intf/sfec_dma_wr_if.sv \
   rtl/intf/sfec_evt_if.sv rtl/intf/sfec_status_if.sv rtl/common/sfec_fifo.sv rtl/common/sfec_skid.sv \

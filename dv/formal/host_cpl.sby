@@ -12,12 +12,13 @@ cover: depth 20
 smtbmc yices
 
 [script]
-read_slang -DFORMAL sfec_pkg.sv sfec_host_pkg.sv sfec_dma_wr_if.sv sfec_cpl_if.sv sfec_host_cpl.sv sfec_host_cpl_formal.sv --top sfec_host_cpl_formal
+read_slang -DFORMAL sfec_pkg.sv sfec_host_pkg.sv sfec_dma_wr_if.sv sfec_cpl_if.sv sfec_host_cpl.sv sfec_formal_start.sv sfec_host_cpl_formal.sv --top sfec_host_cpl_formal
 prep -flatten -top sfec_host_cpl_formal
 opt -full
 opt_clean -purge
 
 [files]
+sfec_formal_start.sv
 sfec_host_cpl_formal.sv
 ../../rtl/pkg/sfec_pkg.sv
 ../../rtl/host/sfec_host_pkg.sv

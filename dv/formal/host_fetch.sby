@@ -13,13 +13,14 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -DFORMAL sfec_pkg.sv sfec_host_pkg.sv sfec_dma_rd_if.sv sfec_desc_if.sv sfec_fifo.sv sfec_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv sfec_host_queue.sv sfec_host_fetch.sv sfec_host_fetch_formal.sv --top sfec_host_fetch_formal
+read_slang -DFORMAL sfec_pkg.sv sfec_host_pkg.sv sfec_dma_rd_if.sv sfec_desc_if.sv sfec_fifo.sv sfec_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv sfec_host_queue.sv sfec_host_fetch.sv sfec_formal_start.sv sfec_host_fetch_formal.sv --top sfec_host_fetch_formal
 prep -flatten -top sfec_host_fetch_formal
 memory_map
 opt -full
 opt_clean -purge
 
 [files]
+sfec_formal_start.sv
 sfec_host_fetch_formal.sv
 ../../rtl/pkg/sfec_pkg.sv
 ../../rtl/host/sfec_host_pkg.sv

@@ -52,18 +52,16 @@ module sfec_host_cpl_formal
   );
 
   // START
-  logic        start_q = 1'b1;
-  logic [63:0] choice_q;
+  logic start;
 
-  always_ff @(posedge clk) begin
-    start_q  <= 1'b0;
-    choice_q <= choice;
-  end
-
-  always_comb begin
-    if (start_q) assume (!rst_n);
-    if (!start_q && rst_n) assume (choice == choice_q);
-  end
+  sfec_formal_start #(
+      .ChoiceWidth(64)
+  ) u_start (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .choice(choice),
+      .start (start)
+  );
 
   // PIPELINES
   // Each ring's pipeline offers its records in ring order and holds each one until taken.
@@ -232,7 +230,7 @@ module sfec_host_cpl_formal
 
 `ifdef FORMAL
   always_comb begin
-    if (rst_n && !start_q) begin
+    if (rst_n && !start) begin
       assert (!w_fire || w_record.desc_index == written_q[aw_ring]);
       assert (!w_fire || !open_q[aw_ring][aw_slot]);
       assert (!w_fire || w_record.cookie == 16'(aw_ring));
@@ -267,7 +265,7 @@ module sfec_host_cpl_formal
   endfunction
 
   always_comb begin
-    if (rst_n && !start_q) begin
+    if (rst_n && !start) begin
       for (int unsigned ring = 0; ring < NumRings; ring++) begin
         logic        holds;
         ring_index_t window_used;

@@ -85,18 +85,16 @@ module sfec_host_fetch_formal
   );
 
   // START
-  logic        start_q = 1'b1;
-  logic [63:0] choice_q;
+  logic start;
 
-  always_ff @(posedge clk) begin
-    start_q  <= 1'b0;
-    choice_q <= choice;
-  end
-
-  always_comb begin
-    if (start_q) assume (!rst_n);
-    if (!start_q && rst_n) assume (choice == choice_q);
-  end
+  sfec_formal_start #(
+      .ChoiceWidth(64)
+  ) u_start (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .choice(choice),
+      .start (start)
+  );
 
   // SOFTWARE
   // Descriptors are posted up to the ring size past CPL_CONS, and a completion is consumed
@@ -194,7 +192,7 @@ module sfec_host_fetch_formal
 
 `ifdef FORMAL
     always_comb begin
-      if (rst_n && !start_q) begin
+      if (rst_n && !start) begin
         assert (!desc_valid[ring] || (desc_index[ring] == delivered_q[ring]
             && desc_error[ring] == expected_error
             && desc_data[ring][TagWidth-1:0] == (expected_error ? '0 : expected_tag)));
@@ -224,7 +222,7 @@ module sfec_host_fetch_formal
 
 `ifdef FORMAL
   always_comb begin
-    if (rst_n && !start_q) begin
+    if (rst_n && !start) begin
       cover (request_fire && fetch_rd.req_len == 4'd1 && fetch_rd.req_addr[5:0] == 6'd62);
     end
   end
