@@ -122,18 +122,40 @@ module tb_common;
     return {$urandom(), $urandom(), $urandom(), $urandom()};
   endfunction
 
+  // Words written to a RAM under test, and the word that a read must return. Read data
+  // holds until the next read.
+  /* verilator lint_off DECLFILENAME */
+  class ram_shadow #(
+      int unsigned Width = 32,
+      int unsigned Depth = 64
+  );
+    typedef logic [$clog2(Depth)-1:0] address_t;
+
+    logic [Width-1:0] word   [Depth];
+    bit               written[Depth];
+    logic [Width-1:0] expected;
+    bit               check = 0;
+
+    function void read(address_t address);
+      check    = written[address];
+      expected = word[address];
+    endfunction
+
+    function void write(address_t address, logic [Width-1:0] data);
+      word[address]    = data;
+      written[address] = 1;
+    endfunction
+
+    function bit differs(logic [Width-1:0] data);
+      return check && data !== expected;
+    endfunction
+  endclass
+  /* verilator lint_on DECLFILENAME */
+
   task automatic test_ram_1r1w();
-    logic [MacroWidth-1:0] macro_shadow [MacroDepth];
-    bit                    macro_written[MacroDepth];
-    logic [ FlopWidth-1:0] flop_shadow  [ FlopDepth];
-    bit                    flop_written [ FlopDepth];
-    logic [MacroWidth-1:0] macro_expect;
-    logic [ FlopWidth-1:0] flop_expect;
-    bit                    macro_check;
-    bit                    flop_check;
-    int                    checks = 0;
-    macro_check = 0;
-    flop_check  = 0;
+    ram_shadow #(MacroWidth, MacroDepth) macro_ram = new();
+    ram_shadow #(FlopWidth, FlopDepth)   flop_ram = new();
+    int                                  checks = 0;
     for (int cycle = 0; cycle < 20000; cycle++) begin
       rm_we = ($urandom_range(0, 1) == 1);
       rm_re = ($urandom_range(0, 2) != 0);
@@ -147,27 +169,14 @@ module tb_common;
       rf_raddr = ($urandom_range(0, 3) == 0) ? rf_waddr :
           $clog2(FlopDepth)'($urandom_range(0, FlopDepth - 1));
       rf_wdata = $urandom();
-      if (rm_re) begin
-        macro_check  = macro_written[rm_raddr];
-        macro_expect = macro_shadow[rm_raddr];
-      end
-      if (rf_re) begin
-        flop_check  = flop_written[rf_raddr];
-        flop_expect = flop_shadow[rf_raddr];
-      end
+      if (rm_re) macro_ram.read(rm_raddr);
+      if (rf_re) flop_ram.read(rf_raddr);
       tick();
-      // Read data holds until the next read
-      if (macro_check && rm_rdata !== macro_expect) fail($sformatf("1r1w macro read %h", rm_rdata));
-      if (flop_check && rf_rdata !== flop_expect) fail($sformatf("1r1w flop read %h", rf_rdata));
-      checks += int'(macro_check) + int'(flop_check);
-      if (rm_we) begin
-        macro_shadow[rm_waddr]  = rm_wdata;
-        macro_written[rm_waddr] = 1;
-      end
-      if (rf_we) begin
-        flop_shadow[rf_waddr]  = rf_wdata;
-        flop_written[rf_waddr] = 1;
-      end
+      if (macro_ram.differs(rm_rdata)) fail($sformatf("1r1w macro read %h", rm_rdata));
+      if (flop_ram.differs(rf_rdata)) fail($sformatf("1r1w flop read %h", rf_rdata));
+      checks += int'(macro_ram.check) + int'(flop_ram.check);
+      if (rm_we) macro_ram.write(rm_waddr, rm_wdata);
+      if (rf_we) flop_ram.write(rf_waddr, rf_wdata);
     end
     rm_we = 0;
     rm_re = 0;
@@ -177,17 +186,9 @@ module tb_common;
   endtask
 
   task automatic test_ram_1p();
-    logic [OneMacroWidth-1:0] macro_shadow [OneMacroDepth];
-    bit                       macro_written[OneMacroDepth];
-    logic [    FlopWidth-1:0] flop_shadow  [    FlopDepth];
-    bit                       flop_written [    FlopDepth];
-    logic [OneMacroWidth-1:0] macro_expect;
-    logic [    FlopWidth-1:0] flop_expect;
-    bit                       macro_check;
-    bit                       flop_check;
-    int                       checks = 0;
-    macro_check = 0;
-    flop_check  = 0;
+    ram_shadow #(OneMacroWidth, OneMacroDepth) macro_ram = new();
+    ram_shadow #(FlopWidth, FlopDepth)         flop_ram = new();
+    int                                        checks = 0;
     for (int cycle = 0; cycle < 20000; cycle++) begin
       pm_en = ($urandom_range(0, 3) != 0);
       pm_we = ($urandom_range(0, 1) == 1);
@@ -197,26 +198,14 @@ module tb_common;
       pf_we = ($urandom_range(0, 1) == 1);
       pf_addr = $clog2(FlopDepth)'($urandom_range(0, FlopDepth - 1));
       pf_wdata = $urandom();
-      if (pm_en && !pm_we) begin
-        macro_check  = macro_written[pm_addr];
-        macro_expect = macro_shadow[pm_addr];
-      end
-      if (pf_en && !pf_we) begin
-        flop_check  = flop_written[pf_addr];
-        flop_expect = flop_shadow[pf_addr];
-      end
+      if (pm_en && !pm_we) macro_ram.read(pm_addr);
+      if (pf_en && !pf_we) flop_ram.read(pf_addr);
       tick();
-      if (macro_check && pm_rdata !== macro_expect) fail($sformatf("1p macro read %h", pm_rdata));
-      if (flop_check && pf_rdata !== flop_expect) fail($sformatf("1p flop read %h", pf_rdata));
-      checks += int'(macro_check) + int'(flop_check);
-      if (pm_en && pm_we) begin
-        macro_shadow[pm_addr]  = pm_wdata;
-        macro_written[pm_addr] = 1;
-      end
-      if (pf_en && pf_we) begin
-        flop_shadow[pf_addr]  = pf_wdata;
-        flop_written[pf_addr] = 1;
-      end
+      if (macro_ram.differs(pm_rdata)) fail($sformatf("1p macro read %h", pm_rdata));
+      if (flop_ram.differs(pf_rdata)) fail($sformatf("1p flop read %h", pf_rdata));
+      checks += int'(macro_ram.check) + int'(flop_ram.check);
+      if (pm_en && pm_we) macro_ram.write(pm_addr, pm_wdata);
+      if (pf_en && pf_we) flop_ram.write(pf_addr, pf_wdata);
     end
     pm_en = 0;
     pf_en = 0;
