@@ -1,6 +1,5 @@
 #include <algorithm>
 #include <array>
-#include <cstdarg>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -14,6 +13,7 @@
 
 #include "Vtb_ldrr.h"
 #include "../../coverage/sfec_coverage.h"
+#include "../common/unit_tb.h"
 #include "sfec_model.h"
 #include "verilated.h"
 
@@ -108,17 +108,22 @@ struct Response {
   bool error;
 };
 
-int failures = 0;
-
-void fail(const char* format, ...) __attribute__((format(printf, 1, 2)));
-void fail(const char* format, ...) {
-  va_list args;
-  va_start(args, format);
-  std::fprintf(stderr, "FAIL: ");
-  std::vfprintf(stderr, format, args);
-  std::fprintf(stderr, "\n");
-  va_end(args);
-  if (++failures > 20) std::exit(1);
+// The model's plan of a block's rate recovery, as a job of one block
+sfec::JobPlan plan_of(const Block& block) {
+  sfec::JobPlan plan;
+  plan.valid = true;
+  plan.c = 1;
+  plan.bg = static_cast<unsigned>(block.cmd[kBaseGraph]);
+  plan.desc.qm = static_cast<unsigned>(block.cmd[kQm]);
+  plan.z = static_cast<uint32_t>(block.cmd[kZ]);
+  plan.k_prime = static_cast<uint32_t>(block.cmd[kKPrime]);
+  plan.k = static_cast<uint32_t>(block.cmd[kK]);
+  plan.ncb = static_cast<uint32_t>(block.cmd[kNcb]);
+  sfec::BlockPlan block_plan;
+  block_plan.e = static_cast<uint32_t>(block.cmd[kE]);
+  block_plan.k0 = static_cast<uint32_t>(block.cmd[kK0]);
+  plan.blocks.push_back(block_plan);
+  return plan;
 }
 
 // Testbench of one run through the case list
@@ -315,22 +320,10 @@ class Bench {
       }
     }
 
-    sfec::JobPlan plan;
-    plan.valid = true;
-    plan.c = 1;
-    plan.bg = static_cast<unsigned>(block.cmd[kBaseGraph]);
-    plan.desc.qm = static_cast<unsigned>(block.cmd[kQm]);
-    plan.z = static_cast<uint32_t>(block.cmd[kZ]);
-    plan.k_prime = static_cast<uint32_t>(block.cmd[kKPrime]);
-    plan.k = static_cast<uint32_t>(block.cmd[kK]);
-    plan.ncb = static_cast<uint32_t>(block.cmd[kNcb]);
+    sfec::JobPlan plan = plan_of(block);
     plan.kb_graph = plan.bg ? 10 : 22;
     plan.rows = static_cast<uint32_t>(block.cmd[kRows]);
-    sfec::BlockPlan block_plan;
-    block_plan.first = block_plan.last = true;
-    block_plan.e = static_cast<uint32_t>(e);
-    block_plan.k0 = static_cast<uint32_t>(block.cmd[kK0]);
-    plan.blocks.push_back(block_plan);
+    plan.blocks[0].first = plan.blocks[0].last = true;
     const std::vector<int8_t> input = sfec::rate_recover_block(plan, 0, llrs.data(), nullptr);
     expected_ = sfec::to_engine_layout(input.data(), plan.z, plan.columns());
 
@@ -451,14 +444,6 @@ class Bench {
   }
 };
 
-std::vector<std::string> split(const std::string& line) {
-  std::istringstream stream(line);
-  std::vector<std::string> words;
-  std::string word;
-  while (stream >> word) words.push_back(word);
-  return words;
-}
-
 // Repetitions summed in e-index order instead of the specified order
 std::vector<int> plain_order_sums(const Block& block) {
   const unsigned qm = static_cast<unsigned>(block.cmd[kQm]);
@@ -541,9 +526,7 @@ int main(int argc, char** argv) {
       blocks.push_back(block);
     } else if (words[0] == "L") {
       const std::string& hex = words.size() > 1 ? words[1] : std::string();
-      for (size_t i = 0; i + 1 < hex.size(); i += 2) {
-        blocks.back().llrs.push_back(static_cast<int8_t>(std::stoul(hex.substr(i, 2), nullptr, 16)));
-      }
+      append_llrs(blocks.back().llrs, hex);
     } else if (words[0] == "R") {
       blocks.back().reference.assign(words.begin() + 1, words.end());
     }
@@ -575,19 +558,7 @@ int main(int argc, char** argv) {
   // The repetition-order case must separate the specified order from plain e-index order
   {
     const Block& block = blocks[jobs[order_job].blocks.front()];
-    sfec::JobPlan plan;
-    plan.valid = true;
-    plan.c = 1;
-    plan.bg = static_cast<unsigned>(block.cmd[kBaseGraph]);
-    plan.desc.qm = static_cast<unsigned>(block.cmd[kQm]);
-    plan.z = static_cast<uint32_t>(block.cmd[kZ]);
-    plan.k_prime = static_cast<uint32_t>(block.cmd[kKPrime]);
-    plan.k = static_cast<uint32_t>(block.cmd[kK]);
-    plan.ncb = static_cast<uint32_t>(block.cmd[kNcb]);
-    sfec::BlockPlan block_plan;
-    block_plan.e = static_cast<uint32_t>(block.cmd[kE]);
-    block_plan.k0 = static_cast<uint32_t>(block.cmd[kK0]);
-    plan.blocks.push_back(block_plan);
+    const sfec::JobPlan plan = plan_of(block);
     const std::vector<int8_t> sums = sfec::accumulate_block(plan, 0, block.llrs.data());
     const std::vector<int> plain = plain_order_sums(block);
     unsigned differ = 0;

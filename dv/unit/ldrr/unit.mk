@@ -11,7 +11,7 @@ LDRR_SOURCES := rtl/pkg/sfec_pkg.sv -f rtl/common/common.f -f rtl/common/common_
 	rtl/intf/sfec_cb_if.sv rtl/intf/sfec_dma_rd_if.sv rtl/intf/sfec_llr_if.sv \
 	rtl/intf/sfec_evt_if.sv -f rtl/ldrr/ldrr.f dv/unit/ldrr/tb_ldrr.sv dv/unit/ldrr/tb_ldrr.cpp
 LDRR_DEPENDS := $(wildcard rtl/pkg/*.sv rtl/common/*.sv rtl/common/*.f rtl/intf/*.sv rtl/ldrr/*) \
-	dv/unit/ldrr/tb_ldrr.sv dv/unit/ldrr/tb_ldrr.cpp dv/model/sfec_model.h $(LDRR_MODEL_LIB)
+	dv/unit/ldrr/tb_ldrr.sv dv/unit/ldrr/tb_ldrr.cpp dv/unit/common/unit_tb.h dv/model/sfec_model.h $(LDRR_MODEL_LIB)
 
 BUILDS += $(LDRR_BIN)
 

@@ -1,5 +1,4 @@
 #include <algorithm>
-#include <cstdarg>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -14,6 +13,7 @@
 #include "Vtb_pscl.h"
 #include "sfec_model.h"
 #include "../../coverage/sfec_coverage.h"
+#include "../common/unit_tb.h"
 #include "verilated.h"
 
 namespace {
@@ -41,19 +41,6 @@ struct Codeword {
   unsigned beats() const { return (1u << log2_n) / kBeatPositions; }
   unsigned out_beats() const { return (k + kResultBits - 1) / kResultBits; }
 };
-
-int failures = 0;
-
-void fail(const char* format, ...) __attribute__((format(printf, 1, 2)));
-void fail(const char* format, ...) {
-  va_list args;
-  va_start(args, format);
-  std::fprintf(stderr, "FAIL: ");
-  std::vfprintf(stderr, format, args);
-  std::fprintf(stderr, "\n");
-  va_end(args);
-  if (++failures > 20) std::exit(1);
-}
 
 class Bench {
  public:
@@ -238,14 +225,6 @@ class Bench {
   unsigned out_beat_ = 0;
 };
 
-std::vector<std::string> split(const std::string& line) {
-  std::istringstream stream(line);
-  std::vector<std::string> words;
-  std::string word;
-  while (stream >> word) words.push_back(word);
-  return words;
-}
-
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -304,9 +283,7 @@ int main(int argc, char** argv) {
     } else if (words[0] == "K" && words.size() == 2) {
       for (char c : words[1]) list.back().kind.push_back(static_cast<uint8_t>(c - '0'));
     } else if (words[0] == "L" && words.size() == 2) {
-      for (size_t i = 0; i + 1 < words[1].size(); i += 2) {
-        list.back().lambda.push_back(static_cast<int8_t>(std::stoul(words[1].substr(i, 2), nullptr, 16)));
-      }
+      append_llrs(list.back().lambda, words[1]);
     }
   }
   if (!perf || list.empty()) {

@@ -9,7 +9,7 @@ PSCL_VERILATOR_FLAGS := --cc --exe --build -j 4 --assert -Wall -Wno-fatal \
 PSCL_SOURCES := rtl/pkg/sfec_pkg.sv -f rtl/common/common.f -f rtl/common/common_sim.f \
 	rtl/intf/sfec_polar_if.sv -f rtl/pscl/pscl.f dv/unit/pscl/tb_pscl.sv dv/unit/pscl/tb_pscl.cpp
 PSCL_DEPENDS := $(wildcard rtl/pkg/*.sv rtl/common/*.sv rtl/common/*.f rtl/intf/*.sv rtl/pscl/*) \
-	dv/unit/pscl/tb_pscl.sv dv/unit/pscl/tb_pscl.cpp dv/model/sfec_model.h $(SFEC_MODEL_LIB)
+	dv/unit/pscl/tb_pscl.sv dv/unit/pscl/tb_pscl.cpp dv/unit/common/unit_tb.h dv/model/sfec_model.h $(SFEC_MODEL_LIB)
 PSCL_RUN := +verilator+rand+reset+2
 
 # Reduced sizes, as laid out: 16 lanes per path and codes up to 256. The case list carries
