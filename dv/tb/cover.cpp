@@ -5,8 +5,6 @@
 
 namespace {
 
-constexpr int kEncodeId = 3;
-constexpr int kPolarDecodeId = 4;
 constexpr size_t kReadSlots = 32;
 constexpr size_t kCompletionWindow = 16;
 
@@ -98,12 +96,8 @@ void test_cpl_window(Env& env) {
 // Every read client is busy at once under a read latency long enough that each one fills its
 // share, while invalid polar encode jobs on a ring of four entries keep the fetcher reading.
 void test_all_slots(Env& env) {
-  env.boot();
-  env.setup_rings(2);
-  env.load_case(env.case_dir);
-  for (auto* ids : {&env.monitor.read_ids, &env.monitor.write_ids})
-    for (int id : {kEncodeId, kPolarDecodeId})
-      if (std::find(ids->begin(), ids->end(), id) == ids->end()) ids->push_back(id);
+  start_case(env, 2);
+  allow_ids(env, {kEncodeId, kPolarDecodeId}, {kEncodeId, kPolarDecodeId});
   load_encode_jobs(env);
   load_polar_jobs(env);
   env.axi.config = MemoryConfig{1500, 1600, 2, 20, 1.0, 1.0, 1.0, 1.0, 1.0, true, true};

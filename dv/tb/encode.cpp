@@ -1,54 +1,19 @@
 #include <algorithm>
 #include <cmath>
 #include <cstring>
-#include <fstream>
 #include <sstream>
 
 #include "encode.h"
-#include "polar.h"
 #include "sfec_regs.h"
 
 namespace {
-
-constexpr uint64_t kTrapSize = 0x10'0000ull;
-constexpr int kEncodeId = 3;
-constexpr int kPolarEncodeWriteId = 5;
-constexpr int kPolarDecodeId = 4;
-
-std::array<uint8_t, 64> desc_bytes(const std::array<uint32_t, 16>& words) {
-  std::array<uint8_t, 64> raw;
-  for (int w = 0; w < 16; w++)
-    for (int b = 0; b < 4; b++) raw[4 * w + b] = uint8_t(words[w] >> (8 * b));
-  return raw;
-}
-
-std::vector<uint8_t> read_file(Env& env, const std::string& name) {
-  std::ifstream in(env.case_dir + "/" + name, std::ios::binary);
-  if (!in) env.sim.fail("cannot read %s/%s", env.case_dir.c_str(), name.c_str());
-  return std::vector<uint8_t>((std::istreambuf_iterator<char>(in)), std::istreambuf_iterator<char>());
-}
 
 Range out_range(const Job& job) { return {job.key("out_addr"), job.key("out_addr") + job.key("out_bytes")}; }
 Range in_range(const Job& job) { return {job.key("in_addr"), job.key("in_addr") + job.key("in_bytes")}; }
 
 uint32_t status_of(const Job& job) { return job.record[0] >> 16 & 0xFF; }
 
-void allow_ids(Env& env) {
-  auto add = [](std::vector<int>& ids, int id) {
-    if (std::find(ids.begin(), ids.end(), id) == ids.end()) ids.push_back(id);
-  };
-  add(env.monitor.read_ids, kEncodeId);
-  add(env.monitor.write_ids, kEncodeId);
-  add(env.monitor.write_ids, kPolarEncodeWriteId);
-}
-
-void start(Env& env, int size_log2 = 4) {
-  env.boot();
-  env.setup_rings(size_log2);
-  allow_ids(env);
-  env.load_case(env.case_dir);
-  load_encode_jobs(env);
-}
+void start(Env& env, int size_log2 = 4) { start_case(env, size_log2, kEncodeJobs); }
 
 std::vector<Job*> encode_jobs(Env& env) {
   std::vector<Job*> list;
@@ -64,68 +29,24 @@ std::vector<Job*> decode_jobs(Env& env) {
   return list;
 }
 
-Job& copy_job(Env& env, const Job& job) {
-  auto copy = std::make_unique<Job>();
-  copy->id = int(env.jobs.size());
-  copy->name = job.name + "_again";
-  copy->ring = job.ring;
-  copy->desc = job.desc;
-  copy->keys = job.keys;
-  copy->trap = job.trap;
-  copy->encode = job.encode;
-  copy->expect_ok = job.expect_ok;
-  env.jobs.push_back(std::move(copy));
-  return *env.jobs.back();
-}
-
-void add_error(Env& env, bool write, int id, Range range, int owner, int skip, uint8_t resp) {
-  ErrorRule rule;
-  rule.write = write;
-  rule.id = id;
-  rule.range = range;
-  rule.owner = owner;
-  rule.skip = skip;
-  rule.resp = resp;
-  env.axi.errors.push_back(rule);
-}
-
-void require_hit(Env& env) {
-  for (auto& rule : env.axi.errors)
-    if (rule.hits == 0) env.sim.fail("an injected error never matched a transaction; the test did not exercise it");
-}
-
 }  // namespace
 
 // CASE LOADING
 // Lines of the form "encode name=... ring=... desc=w0,...,w15" come from the encode generator.
 void load_encode_jobs(Env& env) {
-  std::ifstream manifest(env.case_dir + "/manifest.txt");
-  if (!manifest) env.sim.fail("cannot read %s/manifest.txt", env.case_dir.c_str());
-  std::string line;
-  while (std::getline(manifest, line)) {
-    std::istringstream words(line);
-    std::string kind, word;
-    words >> kind;
-    if (kind != "encode") continue;
-    auto job = std::make_unique<Job>();
-    job->id = int(env.jobs.size());
-    while (words >> word) {
-      auto eq = word.find('=');
-      job->keys[word.substr(0, eq)] = word.substr(eq + 1);
-    }
-    job->name = job->keys["name"];
-    job->ring = int(job->key("ring"));
-    job->trap = job->key("trap");
-    job->encode = true;
-    std::istringstream desc(job->keys["desc"]);
+  env.read_manifest([&](const std::string& kind, const Fields& fields) {
+    if (kind != "encode") return;
+    Job& job = env.add_job(fields);
+    job.ring = int(job.key("ring"));
+    job.encode = true;
+    std::istringstream desc(job.keys["desc"]);
     std::string hex;
     for (int w = 0; w < 16; w++) {
-      if (!std::getline(desc, hex, ',')) env.sim.fail("job %s: descriptor has fewer than 16 words", job->name.c_str());
-      job->desc[w] = uint32_t(std::stoul(hex, nullptr, 16));
+      if (!std::getline(desc, hex, ',')) env.sim.fail("job %s: descriptor has fewer than 16 words", job.name.c_str());
+      job.desc[w] = uint32_t(std::stoul(hex, nullptr, 16));
     }
-    if (job->ring != 1 && job->ring != 3) env.sim.fail("job %s: encode jobs run on rings 1 and 3", job->name.c_str());
-    env.jobs.push_back(std::move(job));
-  }
+    if (job.ring != 1 && job.ring != 3) env.sim.fail("job %s: encode jobs run on rings 1 and 3", job.name.c_str());
+  });
 }
 
 // OWNERSHIP
@@ -273,7 +194,7 @@ void check_encode(Env& env, Job& job, const Completion& completion) {
   if (job.byte_writes_before_completion != buffer_bytes)
     env.sim.fail("job %s: %llu byte writes to its coded-bit buffer of %llu bytes", name,
                  (unsigned long long)job.byte_writes_before_completion, (unsigned long long)buffer_bytes);
-  std::vector<uint8_t> expected = read_file(env, job.keys["expect"]);
+  std::vector<uint8_t> expected = read_case_file(env, job.keys["expect"]);
   if (expected != write.data) env.sim.fail("job %s: the model's coded bits differ from py3gpp's", name);
   env.shadow.write_block(write.addr, write.data.size(), write.data.data());
   uint64_t wrong = 0, first = 0, last = 0;
@@ -298,18 +219,9 @@ void check_encode(Env& env, Job& job, const Completion& completion) {
 }
 
 // TESTS
-void test_encode_case(Env& env) {
-  start(env);
-  env.run(env.sim.watchdog);
-  env.finish();
-}
+void test_encode_case(Env& env) { run_case(env, kEncodeJobs); }
 
-void test_encode_hostile(Env& env) {
-  start(env);
-  env.set_memory_hostile();
-  env.run(env.sim.watchdog);
-  env.finish();
-}
+void test_encode_hostile(Env& env) { run_case(env, kEncodeJobs, true); }
 
 void test_encode_invalid(Env& env) {
   start(env);
@@ -323,11 +235,7 @@ void test_encode_invalid(Env& env) {
 void test_encode_err_read(Env& env) {
   start(env);
   Job& victim = env.job("bad");
-  victim.expect_status = SFEC_STATUS_AXI_ERROR;
-  add_error(env, false, kEncodeId, in_range(victim), victim.id, int(victim.key("err_skip")), 2);
-  env.run(env.sim.watchdog);
-  require_hit(env);
-  env.finish();
+  run_with_error(env, victim, false, kEncodeId, in_range(victim), int(victim.key("err_skip")), 2);
 }
 
 // An error response on a coded-bit write of every job named "bad..."
@@ -473,19 +381,7 @@ void test_encode_reset(Env& env) {
     if (env.sim.top->irq) env.sim.fail("irq is 0x%x after reset", (unsigned)env.sim.top->irq);
 
     env.harq = sfec::HarqState();
-    std::vector<Job*> next;
-    for (Job* job : list) {
-      if (job->posted && !job->done) {
-        for (auto& range : job->write_ranges) env.shadow.copy_from(env.memory, range.lo, range.hi - range.lo);
-        job->done = true;
-        next.push_back(&copy_job(env, *job));
-      } else if (!job->posted) {
-        next.push_back(job);
-      }
-    }
-    env.abandon_in_flight();
-    env.setup_rings(4);
-    list = next;
+    list = repost_after_reset(env, list);
   }
   env.run_jobs(list, env.sim.watchdog);
   env.finish();
@@ -516,10 +412,7 @@ void test_encode_mix(Env& env) {
 // write back, behind long encode TBs, with polar decode and encode jobs in between, under
 // 200-cycle read latency. Every job must complete within the watchdog.
 void test_dr1_all_rings(Env& env) {
-  start(env, 5);
-  for (auto* ids : {&env.monitor.read_ids, &env.monitor.write_ids})
-    if (std::find(ids->begin(), ids->end(), kPolarDecodeId) == ids->end()) ids->push_back(kPolarDecodeId);
-  load_polar_jobs(env);
+  start_case(env, 5, kEncodeJobs | kPolarJobs);
   env.axi.config.read_latency_min = 200;
   env.axi.config.read_latency_max = 230;
 
@@ -547,10 +440,7 @@ void test_dr1_all_rings(Env& env) {
 // smaller build every size below the shipped one must change the model's result of some job of
 // the case, so that a harness told other sizes than the build's fails.
 void test_gate(Env& env) {
-  start(env);
-  for (auto* ids : {&env.monitor.read_ids, &env.monitor.write_ids})
-    if (std::find(ids->begin(), ids->end(), kPolarDecodeId) == ids->end()) ids->push_back(kPolarDecodeId);
-  load_polar_jobs(env);
+  start_case(env, 4, kEncodeJobs | kPolarJobs);
   std::array<int, 4> per_ring{};
   std::vector<Job*> list;
   for (auto& job : env.jobs) {
@@ -605,7 +495,7 @@ void test_encode_loop(Env& env) {
     if (!job->keys.count("loop")) continue;
     Job& decode = env.job(job->keys["loop"]);
     uint64_t g = decode.key("g");
-    std::vector<uint8_t> raw_noise = read_file(env, job->keys["noise"]);
+    std::vector<uint8_t> raw_noise = read_case_file(env, job->keys["noise"]);
     if (raw_noise.size() < 4 * g) env.sim.fail("noise file of %s holds %zu bytes", job->name.c_str(), raw_noise.size());
     double scale = std::stod(job->keys["scale"]);
     uint64_t out = job->key("out_addr"), llr_addr = decode.key("llr_addr");
@@ -620,7 +510,7 @@ void test_encode_loop(Env& env) {
     }
     env.run_jobs({&decode}, env.sim.watchdog);
     if (status_of(decode) != SFEC_STATUS_OK) env.sim.fail("loop-back decode %s ends with status %u", decode.name.c_str(), status_of(decode));
-    std::vector<uint8_t> payload = read_file(env, job->keys["payload"]);
+    std::vector<uint8_t> payload = read_case_file(env, job->keys["payload"]);
     if (env.memory.bytes(decode.key("out_addr"), payload.size()) != payload)
       env.sim.fail("loop-back of %s: the decoded payload differs from the encoded one", job->name.c_str());
     env.sim.note("loop-back %s: %llu coded bits encoded, decoded in %u iterations (sum over %u blocks)",

@@ -9,18 +9,10 @@
 
 static constexpr uint64_t kDescRingBase = 0x78'0000'0000ull;
 static constexpr uint64_t kCplRingBase = 0x79'0000'0000ull;
-static constexpr uint64_t kTrapSize = 0x10'0000ull;
 
 uint64_t Job::key(const std::string& name, uint64_t fallback) const {
   auto it = keys.find(name);
   return it == keys.end() ? fallback : std::stoull(it->second, nullptr, 0);
-}
-
-static std::array<uint8_t, 64> desc_bytes(const std::array<uint32_t, 16>& words) {
-  std::array<uint8_t, 64> raw;
-  for (int w = 0; w < 16; w++)
-    for (int b = 0; b < 4; b++) raw[4 * w + b] = uint8_t(words[w] >> (8 * b));
-  return raw;
 }
 
 static uint64_t ceil_div(uint64_t x, uint64_t y) { return (x + y - 1) / y; }
@@ -135,53 +127,66 @@ void Env::load_case(const std::string& dir) {
   case_dir = dir;
   if (!memory.load_image(dir + "/mem.bin")) sim.fail("cannot read %s/mem.bin", dir.c_str());
   shadow.load_image(dir + "/mem.bin");
-  std::ifstream manifest(dir + "/manifest.txt");
-  if (!manifest) sim.fail("cannot read %s/manifest.txt", dir.c_str());
-  std::string line;
   bool sync = false;
-  while (std::getline(manifest, line)) {
-    std::istringstream words(line);
-    std::string kind;
-    words >> kind;
+  read_manifest([&](const std::string& kind, const Fields& fields) {
     if (kind == "sync") {
       sync = true;
-      continue;
+      return;
     }
-    if (kind != "job") continue;
-    auto job = std::make_unique<Job>();
-    job->id = int(jobs.size());
-    std::string word;
-    while (words >> word) {
-      auto eq = word.find('=');
-      job->keys[word.substr(0, eq)] = word.substr(eq + 1);
-    }
-    job->name = job->keys["name"];
-    job->trap = job->key("trap");
-    job->expect_ok = job->key("expect_ok");
-    job->sync_before = sync;
+    if (kind != "job") return;
+    Job& job = add_job(fields);
+    job.expect_ok = job.key("expect_ok");
+    job.sync_before = sync;
     sync = false;
     sfec::DecodeDescriptor d;
-    d.cookie = uint16_t(0x4000 + job->id * 7);
-    d.tbs = uint32_t(job->key("tbs"));
-    d.base_graph = job->key("bg") == 2 ? 1 : 0;
-    d.qm = unsigned(job->key("qm"));
-    d.layers = unsigned(job->key("layers"));
-    d.rv = unsigned(job->key("rv"));
-    d.max_iter = unsigned(job->key("iter"));
-    d.early_term = job->key("et");
-    d.harq_combine = job->key("combine");
-    d.harq_writeback = job->key("writeback");
-    d.lbrm_enable = job->key("lbrm");
-    d.coded_bits = uint32_t(job->key("g"));
-    d.tbs_lbrm = uint32_t(job->key("tbs_lbrm"));
-    d.harq_span = uint16_t(job->key("span"));
-    d.llr_addr = job->key("llr_addr");
-    d.out_addr = job->key("out_addr");
-    d.harq_addr = job->key("harq_addr");
+    d.cookie = uint16_t(0x4000 + job.id * 7);
+    d.tbs = uint32_t(job.key("tbs"));
+    d.base_graph = job.key("bg") == 2 ? 1 : 0;
+    d.qm = unsigned(job.key("qm"));
+    d.layers = unsigned(job.key("layers"));
+    d.rv = unsigned(job.key("rv"));
+    d.max_iter = unsigned(job.key("iter"));
+    d.early_term = job.key("et");
+    d.harq_combine = job.key("combine");
+    d.harq_writeback = job.key("writeback");
+    d.lbrm_enable = job.key("lbrm");
+    d.coded_bits = uint32_t(job.key("g"));
+    d.tbs_lbrm = uint32_t(job.key("tbs_lbrm"));
+    d.harq_span = uint16_t(job.key("span"));
+    d.llr_addr = job.key("llr_addr");
+    d.out_addr = job.key("out_addr");
+    d.harq_addr = job.key("harq_addr");
     auto raw = d.pack();
-    for (int w = 0; w < 16; w++) std::memcpy(&job->desc[w], &raw[4 * w], 4);
-    jobs.push_back(std::move(job));
+    for (int w = 0; w < 16; w++) std::memcpy(&job.desc[w], &raw[4 * w], 4);
+  });
+}
+
+// Every line of the manifest is a kind followed by name=value fields
+void Env::read_manifest(const std::function<void(const std::string& kind, const Fields& fields)>& line) {
+  std::ifstream manifest(case_dir + "/manifest.txt");
+  if (!manifest) sim.fail("cannot read %s/manifest.txt", case_dir.c_str());
+  std::string text;
+  while (std::getline(manifest, text)) {
+    std::istringstream words(text);
+    std::string kind, word;
+    words >> kind;
+    Fields fields;
+    while (words >> word) {
+      auto eq = word.find('=');
+      fields[word.substr(0, eq)] = word.substr(eq + 1);
+    }
+    line(kind, fields);
   }
+}
+
+Job& Env::add_job(const Fields& fields) {
+  auto job = std::make_unique<Job>();
+  job->id = int(jobs.size());
+  job->keys = fields;
+  job->name = job->keys["name"];
+  job->trap = job->key("trap");
+  jobs.push_back(std::move(job));
+  return *jobs.back();
 }
 
 Job& Env::add_invalid(int ring, uint16_t cookie) {

@@ -5,13 +5,23 @@
 #include "sfec_model.h"
 #include "tb.h"
 
+// AXI IDS OF THE ENCODE AND POLAR CLIENTS
+constexpr int kEncodeId = 3;
+constexpr int kPolarDecodeId = 4;
+constexpr int kPolarEncodeWriteId = 5;
+
+// Buffers of an invalid job are trapped over this span
+constexpr uint64_t kTrapSize = 0x10'0000ull;
+
+using Fields = std::map<std::string, std::string>;
+
 // JOBS
 struct Job {
   int id = 0;
   std::string name;
   int ring = 0;
   std::array<uint32_t, 16> desc{};
-  std::map<std::string, std::string> keys;  // manifest fields
+  Fields keys;  // manifest fields
   bool trap = false;
   bool sync_before = false;
   bool encode = false;  // ring 1 or 3 job checked against the encoder models
@@ -69,6 +79,8 @@ class Env {
   void boot(int reset_cycles = 20);
   void setup_rings(int size_log2 = 4);
   void load_case(const std::string& dir);
+  void read_manifest(const std::function<void(const std::string& kind, const Fields& fields)>& line);
+  Job& add_job(const Fields& fields);
   Job& add_invalid(int ring, uint16_t cookie);
   Job& job(const std::string& name);
   void set_memory_fast();
@@ -172,6 +184,30 @@ void check_encode(Env& env, Job& job, const Completion& completion);
 void encode_write_issued(Env& env, int id, uint64_t address, int beats);
 void encode_write_done(Env& env, const WriteBurst& burst);
 void encode_completion_issued(Env& env, Job& job);
+
+// CASES AND TEST HELPERS (jobs.cpp)
+// Jobs a test loads from its case besides those of ring 0
+enum CaseJobs : unsigned { kDecodeJobs = 0, kEncodeJobs = 1, kPolarJobs = 2 };
+
+void start_case(Env& env, int size_log2 = 4, unsigned kinds = kDecodeJobs);
+void run_case(Env& env, unsigned kinds, bool hostile = false);
+void allow_ids(Env& env, std::initializer_list<int> read_ids, std::initializer_list<int> write_ids);
+std::vector<Job*> all_jobs(Env& env);
+Job& repost_copy(Env& env, const Job& job);
+std::vector<Job*> repost_after_reset(Env& env, const std::vector<Job*>& list);
+void add_error(Env& env, bool write, int id, Range range, int owner, int skip = 0, uint8_t resp = 2);
+void require_hit(Env& env);
+void run_with_error(Env& env, Job& victim, bool write, int id, Range range, int skip, uint8_t resp);
+std::vector<uint8_t> read_case_file(Env& env, const std::string& name);
+std::array<uint8_t, 64> desc_bytes(const std::array<uint32_t, 16>& words);
+
+struct TestEntry {
+  const char* name;
+  std::function<void(Env&)> run;
+  uint64_t watchdog;
+};
+
+bool run_entry(Env& env, const std::vector<TestEntry>& table, const std::string& name);
 
 int run_test(Env& env, const std::string& name);
 bool run_harq_test(Env& env, const std::string& name);  // harq_tests.cpp

@@ -13,27 +13,6 @@ Range harq_range(Job& job) {
   return {job.key("harq_addr"), job.key("harq_addr") + 64 * job.key("stride") * job.key("c")};
 }
 
-void start(Env& env, int size_log2 = 4) {
-  env.boot();
-  env.setup_rings(size_log2);
-  env.load_case(env.case_dir);
-}
-
-void add_error(Env& env, bool write, int id, Range range, int owner, int skip = 0) {
-  ErrorRule rule;
-  rule.write = write;
-  rule.id = id;
-  rule.range = range;
-  rule.owner = owner;
-  rule.skip = skip;
-  env.axi.errors.push_back(rule);
-}
-
-void require_hit(Env& env) {
-  for (auto& rule : env.axi.errors)
-    if (rule.hits == 0) env.sim.fail("an injected error never matched a transaction; the test did not exercise it");
-}
-
 bool starts_with(const std::string& text, const char* prefix) { return text.rfind(prefix, 0) == 0; }
 
 // Jobs named bad* get a HARQ write error and must fail, probe* and dep* must be HARQ_DEP.
@@ -67,7 +46,7 @@ void check_sticky(Env& env, bool expected, const char* when) {
 // poisoning is decided first. The delays span a release right behind the error to one long
 // after the failed job's own release.
 void test_ring_order(Env& env) {
-  start(env);
+  start_case(env);
   static constexpr uint64_t kDelays[] = {3000, 400, 40, 1500, 0};
   int rounds = 0;
   std::vector<uint64_t> error_seen(env.jobs.size(), 0);
@@ -121,7 +100,7 @@ void test_ring_order(Env& env) {
 }
 
 void test_trim(Env& env) {
-  start(env);
+  start_case(env);
   mark_jobs(env);
   env.run(env.sim.watchdog);
   require_hit(env);
@@ -130,7 +109,7 @@ void test_trim(Env& env) {
 }
 
 void test_split_sticky(Env& env) {
-  start(env);
+  start_case(env);
   mark_jobs(env);
   int split = env.job("split").id;
   int dep = env.job("dep").id;
@@ -159,7 +138,7 @@ void test_split_sticky(Env& env) {
 // combine or fail. The job named dep follows a sync and must fail, and the job named clear is
 // posted after HARQ_CTRL[0] and must combine.
 void test_sticky_order(Env& env) {
-  start(env);
+  start_case(env);
   mark_jobs(env);
   Job& retx = env.job("retx");
   Job& clear = env.job("clear");
@@ -186,7 +165,7 @@ void test_sticky_order(Env& env) {
 // Each failing job's error rule is added just before it is posted, so that no earlier write
 // to an overlapping region takes the error.
 void test_table_random(Env& env) {
-  start(env);
+  start_case(env);
   std::vector<Job*> pending;
   for (auto& job : env.jobs) {
     if (!starts_with(job->name, "bad")) {
@@ -216,7 +195,7 @@ void test_table_random(Env& env) {
 // fourteen fillers make the job tags wrap and N, on A's region with A's tag, is decided.
 // Every job must complete once J's bursts are let go.
 void test_tag_wrap(Env& env) {
-  start(env);
+  start_case(env);
   env.axi.config = MemoryConfig{50, 50, 10, 10, 1.0, 1.0, 1.0, 1.0, 1.0, false, false};
   static constexpr uint64_t kFirstOffset = 110;
   static constexpr uint64_t kRoundCycles = 200000;
@@ -364,7 +343,7 @@ void require_status(Env& env, const char* name, bool dependent) {
 
 void test_clear_flight(Env& env) {
   using namespace clear_flight;
-  start(env);
+  start_case(env);
   env.regs.bready_high = true;
   uint64_t never = ~0ull;
   uint64_t release1 = never, release2 = never, release3 = never;
@@ -571,7 +550,7 @@ void test_clear_flight(Env& env) {
 // The first transmissions fill the soft buffers and are not timed. The counters are cleared
 // before the retransmissions are posted.
 void test_retx_throughput(Env& env) {
-  start(env, 5);
+  start_case(env, 5);
   env.set_memory_throughput();
   env.doorbell_batch = 32;
   std::vector<Job*> fill, timed;
@@ -638,13 +617,7 @@ void test_retx_throughput(Env& env) {
   }
 }
 
-struct Entry {
-  const char* name;
-  std::function<void(Env&)> run;
-  uint64_t watchdog;
-};
-
-const std::vector<Entry> kHarqTests = {
+const std::vector<TestEntry> kHarqTests = {
     {"harq-ring-order", test_ring_order, 1000000},
     {"harq-trim", test_trim, 1000000},
     {"harq-trim-edges", test_trim, 1000000},
@@ -661,12 +634,4 @@ const std::vector<Entry> kHarqTests = {
 
 }  // namespace
 
-bool run_harq_test(Env& env, const std::string& name) {
-  for (auto& entry : kHarqTests)
-    if (name == entry.name) {
-      env.sim.watchdog = entry.watchdog;
-      entry.run(env);
-      return true;
-    }
-  return false;
-}
+bool run_harq_test(Env& env, const std::string& name) { return run_entry(env, kHarqTests, name); }

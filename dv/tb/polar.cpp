@@ -1,120 +1,37 @@
 #include <algorithm>
 #include <cstring>
-#include <fstream>
-#include <sstream>
 
 #include "polar.h"
 #include "sfec_regs.h"
 
 namespace {
 
-constexpr int kPolarId = 4;
-constexpr uint64_t kTrapSize = 0x10'0000ull;
-
-std::array<uint8_t, 64> desc_bytes(const std::array<uint32_t, 16>& words) {
-  std::array<uint8_t, 64> raw;
-  for (int w = 0; w < 16; w++)
-    for (int b = 0; b < 4; b++) raw[4 * w + b] = uint8_t(words[w] >> (8 * b));
-  return raw;
-}
-
 Range llr_range(const Job& job) { return {job.key("llr_addr"), job.key("llr_addr") + job.key("e")}; }
 Range out_range(const Job& job) { return {job.key("out_addr"), job.key("out_addr") + (job.key("a") + 7) / 8}; }
 
-void allow_ids(Env& env) {
-  auto add = [](std::vector<int>& ids, int id) {
-    if (std::find(ids.begin(), ids.end(), id) == ids.end()) ids.push_back(id);
-  };
-  add(env.monitor.read_ids, kPolarId);
-  add(env.monitor.write_ids, kPolarId);
-}
-
-void start(Env& env, int size_log2 = 4) {
-  env.boot();
-  env.setup_rings(size_log2);
-  allow_ids(env);
-  env.load_case(env.case_dir);
-  load_polar_jobs(env);
-}
-
-std::vector<Job*> all_jobs(Env& env) {
-  std::vector<Job*> list;
-  for (auto& job : env.jobs) list.push_back(job.get());
-  return list;
-}
-
-Job& copy_job(Env& env, const Job& job) {
-  auto copy = std::make_unique<Job>();
-  copy->id = int(env.jobs.size());
-  copy->name = job.name + "_again";
-  copy->ring = job.ring;
-  copy->desc = job.desc;
-  copy->keys = job.keys;
-  copy->trap = job.trap;
-  copy->polar = job.polar;
-  copy->expect_ok = job.expect_ok;
-  copy->expect_status = job.expect_status;
-  env.jobs.push_back(std::move(copy));
-  return *env.jobs.back();
-}
-
-void add_error(Env& env, bool write, Range range, int owner, int skip, uint8_t resp) {
-  ErrorRule rule;
-  rule.write = write;
-  rule.id = kPolarId;
-  rule.range = range;
-  rule.owner = owner;
-  rule.skip = skip;
-  rule.resp = resp;
-  env.axi.errors.push_back(rule);
-}
-
-void require_hit(Env& env) {
-  for (auto& rule : env.axi.errors)
-    if (rule.hits == 0) env.sim.fail("an injected error never matched a transaction; the test did not exercise it");
-}
-
-std::vector<uint8_t> read_file(Env& env, const std::string& name) {
-  std::ifstream in(env.case_dir + "/" + name, std::ios::binary);
-  if (!in) env.sim.fail("cannot read %s/%s", env.case_dir.c_str(), name.c_str());
-  return std::vector<uint8_t>((std::istreambuf_iterator<char>(in)), std::istreambuf_iterator<char>());
-}
+void start(Env& env, int size_log2 = 4) { start_case(env, size_log2, kPolarJobs); }
 
 }  // namespace
 
 // CASE LOADING
 // Lines "polar name=... a=... e=... llr_addr=... out_addr=..." come from dv/tests/polar_image.py.
 void load_polar_jobs(Env& env) {
-  std::ifstream manifest(env.case_dir + "/manifest.txt");
-  if (!manifest) env.sim.fail("cannot read %s/manifest.txt", env.case_dir.c_str());
-  std::string line;
-  while (std::getline(manifest, line)) {
-    std::istringstream words(line);
-    std::string kind, word;
-    words >> kind;
-    if (kind != "polar") continue;
-    auto job = std::make_unique<Job>();
-    job->id = int(env.jobs.size());
-    while (words >> word) {
-      auto eq = word.find('=');
-      job->keys[word.substr(0, eq)] = word.substr(eq + 1);
-    }
-    job->name = job->keys["name"];
-    job->ring = 2;
-    job->polar = true;
-    job->trap = job->key("trap");
-    job->expect_ok = job->key("expect_ok");
-    if (job->keys.count("status")) job->expect_status = int(job->key("status"));
+  env.read_manifest([&](const std::string& kind, const Fields& fields) {
+    if (kind != "polar") return;
+    Job& job = env.add_job(fields);
+    job.ring = 2;
+    job.polar = true;
+    job.expect_ok = job.key("expect_ok");
+    if (job.keys.count("status")) job.expect_status = int(job.key("status"));
     sfec::PolarDecodeDescriptor d;
-    d.cookie = uint16_t(0x6000 + job->id * 5);
-    d.payload_bits = uint32_t(job->key("a"));
-    d.coded_bits = uint32_t(job->key("e"));
-    d.llr_addr = job->key("llr_addr");
-    d.out_addr = job->key("out_addr");
+    d.cookie = uint16_t(0x6000 + job.id * 5);
+    d.payload_bits = uint32_t(job.key("a"));
+    d.coded_bits = uint32_t(job.key("e"));
+    d.llr_addr = job.key("llr_addr");
+    d.out_addr = job.key("out_addr");
     auto raw = d.pack();
-    for (int w = 0; w < 16; w++) std::memcpy(&job->desc[w], &raw[4 * w], 4);
-    env.jobs.push_back(std::move(job));
-  }
+    for (int w = 0; w < 16; w++) std::memcpy(&job.desc[w], &raw[4 * w], 4);
+  });
 }
 
 // OWNERSHIP
@@ -129,9 +46,9 @@ void grant_polar(Env& env, Job& job) {
   }
   // A job that fails its checks, the build's largest code among them, may touch no buffer
   if (!sfec::plan_polar_decode(desc_bytes(job.desc).data(), env.sizes).valid) return;
-  env.axi.read_windows.push_back({llr_range(job), kPolarId, job.id});
+  env.axi.read_windows.push_back({llr_range(job), kPolarDecodeId, job.id});
   job.write_ranges.push_back(out_range(job));
-  env.axi.windows.push_back({out_range(job), kPolarId, job.id});
+  env.axi.windows.push_back({out_range(job), kPolarDecodeId, job.id});
 }
 
 // COMPLETION CHECK
@@ -204,23 +121,14 @@ void check_polar(Env& env, Job& job, const Completion& completion) {
     if (got[i] != write.data[i])
       env.sim.fail("job %s: payload byte %zu is 0x%02x, the model gives 0x%02x", name, i, got[i], write.data[i]);
   env.shadow.write_block(write.addr, write.data.size(), write.data.data());
-  if (job.expect_ok && job.keys.count("payload_file") && got != read_file(env, job.keys["payload_file"]))
+  if (job.expect_ok && job.keys.count("payload_file") && got != read_case_file(env, job.keys["payload_file"]))
     env.sim.fail("job %s: status OK but the payload differs from the transmitted message", name);
 }
 
 // TESTS
-void test_pdec_case(Env& env) {
-  start(env);
-  env.run(env.sim.watchdog);
-  env.finish();
-}
+void test_pdec_case(Env& env) { run_case(env, kPolarJobs); }
 
-void test_pdec_hostile(Env& env) {
-  start(env);
-  env.set_memory_hostile();
-  env.run(env.sim.watchdog);
-  env.finish();
-}
+void test_pdec_hostile(Env& env) { run_case(env, kPolarJobs, true); }
 
 void test_pdec_crc_fail(Env& env) {
   start(env);
@@ -242,21 +150,13 @@ void test_pdec_invalid(Env& env) {
 void test_pdec_err_llr_read(Env& env) {
   start(env);
   Job& victim = env.job("bad");
-  victim.expect_status = SFEC_STATUS_AXI_ERROR;
-  add_error(env, false, llr_range(victim), victim.id, int(victim.key("err_skip")), 2);
-  env.run(env.sim.watchdog);
-  require_hit(env);
-  env.finish();
+  run_with_error(env, victim, false, kPolarDecodeId, llr_range(victim), int(victim.key("err_skip")), 2);
 }
 
 void test_pdec_err_payload_write(Env& env) {
   start(env);
   Job& victim = env.job("bad");
-  victim.expect_status = SFEC_STATUS_AXI_ERROR;
-  add_error(env, true, out_range(victim), victim.id, 0, 3);
-  env.run(env.sim.watchdog);
-  require_hit(env);
-  env.finish();
+  run_with_error(env, victim, true, kPolarDecodeId, out_range(victim), 0, 3);
 }
 
 // Resets while ring 2 jobs are decoding, each followed by a register read in its first
@@ -271,7 +171,7 @@ void test_pdec_reset_mid(Env& env) {
     uint64_t limit = env.sim.cycle + 200000;
     bool polar_read = false;
     while (!polar_read && env.sim.cycle < limit) {
-      polar_read = env.sim.top->m_axi_arvalid && env.sim.top->m_axi_arready && env.sim.top->m_axi_arid == kPolarId;
+      polar_read = env.sim.top->m_axi_arvalid && env.sim.top->m_axi_arready && env.sim.top->m_axi_arid == kPolarDecodeId;
       env.sim.step();
     }
     if (!polar_read) env.sim.fail("no polar LLR read was issued before the reset");
@@ -288,22 +188,8 @@ void test_pdec_reset_mid(Env& env) {
     env.sim.wait_until([&] { return !env.regs.busy(); }, 100, "the first access after reset");
     if (env.regs.last_rresp != 0 || env.regs.last_rdata != 0)
       env.sim.fail("first read after reset returned 0x%08x, response %d", env.regs.last_rdata, env.regs.last_rresp);
-    for (Job* job : list)
-      if (job->posted && !job->done)
-        for (auto& range : job->write_ranges) env.shadow.copy_from(env.memory, range.lo, range.hi - range.lo);
-    std::vector<Job*> next;
-    for (Job* job : list) {
-      if (job->posted && !job->done) {
-        job->done = true;
-        next.push_back(&copy_job(env, *job));
-      } else if (!job->posted) {
-        next.push_back(job);
-      }
-    }
-    env.abandon_in_flight();
-    env.setup_rings(4);
-    allow_ids(env);
-    list = next;
+    list = repost_after_reset(env, list);
+    allow_ids(env, {kPolarDecodeId}, {kPolarDecodeId});
   }
   env.run_jobs(list, env.sim.watchdog);
   env.finish();

@@ -11,32 +11,6 @@ namespace {
 
 uint32_t ring_reg(int ring, uint32_t offset) { return SFEC_RING_BASE(ring) + offset; }
 
-std::vector<Job*> all_jobs(Env& env) {
-  std::vector<Job*> list;
-  for (auto& job : env.jobs) list.push_back(job.get());
-  return list;
-}
-
-void start(Env& env, int size_log2 = 4) {
-  env.boot();
-  env.setup_rings(size_log2);
-  env.load_case(env.case_dir);
-}
-
-// Copies a job so that it can be posted again, for instance after a reset.
-Job& repost_copy(Env& env, const Job& job) {
-  auto copy = std::make_unique<Job>();
-  copy->id = int(env.jobs.size());
-  copy->name = job.name + "_again";
-  copy->ring = job.ring;
-  copy->desc = job.desc;
-  copy->keys = job.keys;
-  copy->trap = job.trap;
-  copy->expect_ok = job.expect_ok;
-  env.jobs.push_back(std::move(copy));
-  return *env.jobs.back();
-}
-
 // REGISTERS
 struct RegReset {
   uint32_t offset;
@@ -222,21 +196,12 @@ void test_rings_invalid(Env& env) {
 }
 
 // LDPC DECODE CASES
-void test_case(Env& env) {
-  start(env);
-  env.run(env.sim.watchdog);
-  env.finish();
-}
+void test_case(Env& env) { run_case(env, kDecodeJobs); }
 
-void test_case_hostile(Env& env) {
-  start(env);
-  env.set_memory_hostile();
-  env.run(env.sim.watchdog);
-  env.finish();
-}
+void test_case_hostile(Env& env) { run_case(env, kDecodeJobs, true); }
 
 void test_case_latency(Env& env) {
-  start(env);
+  start_case(env);
   env.axi.config.read_latency_min = 200;
   env.axi.config.read_latency_max = 220;
   env.run(env.sim.watchdog);
@@ -245,7 +210,7 @@ void test_case_latency(Env& env) {
 
 // Interleaves invalid rings 1 to 3 traffic with ring 0 and keeps 200-cycle read latency.
 void test_dr1(Env& env) {
-  start(env, 5);
+  start_case(env, 5);
   env.axi.config.read_latency_min = 200;
   env.axi.config.read_latency_max = 230;
   std::vector<Job*> list;
@@ -259,14 +224,14 @@ void test_dr1(Env& env) {
 }
 
 void test_case_fast(Env& env) {
-  start(env, 5);
+  start_case(env, 5);
   env.set_memory_fast();
   env.run(env.sim.watchdog);
   env.finish();
 }
 
 void test_early_term(Env& env) {
-  start(env);
+  start_case(env);
   env.set_memory_fast();
   for (auto& job : env.jobs) {
     env.run_jobs({job.get()}, 400000);
@@ -278,7 +243,7 @@ void test_early_term(Env& env) {
 }
 
 void test_rev2_span(Env& env) {
-  start(env);
+  start_case(env);
   env.run(env.sim.watchdog);
   for (size_t i = 1; i < env.jobs.size(); i++) {
     Job& prev = *env.jobs[i - 1];
@@ -291,7 +256,7 @@ void test_rev2_span(Env& env) {
 }
 
 void test_own_read(Env& env) {
-  start(env);
+  start_case(env);
   env.axi.config.write_latency_min = 300;
   env.axi.config.write_latency_max = 700;
   env.axi.config.reorder = true;
@@ -301,7 +266,7 @@ void test_own_read(Env& env) {
 
 // INVALID PARAMETERS
 void test_invalid(Env& env) {
-  start(env);
+  start_case(env);
   for (auto& job : env.jobs)
     if (job->trap) job->expect_status = SFEC_STATUS_INVALID_PARAM;
   env.run(env.sim.watchdog);
@@ -311,30 +276,14 @@ void test_invalid(Env& env) {
 // AXI ERRORS
 void expect(Env& env, const char* name, int status) { env.job(name).expect_status = status; }
 
-void add_error(Env& env, bool write, int id, Range range, int owner, int skip = 0, uint8_t resp = 2) {
-  ErrorRule rule;
-  rule.write = write;
-  rule.id = id;
-  rule.range = range;
-  rule.owner = owner;
-  rule.skip = skip;
-  rule.resp = resp;
-  env.axi.errors.push_back(rule);
-}
-
 Range llr_range(Job& job) { return {job.key("llr_addr"), job.key("llr_addr") + job.key("g")}; }
 Range out_range(Job& job) { return {job.key("out_addr"), job.key("out_addr") + job.key("tbs") / 8}; }
 Range harq_range(Job& job) {
   return {job.key("harq_addr"), job.key("harq_addr") + 64 * job.key("stride") * job.key("c")};
 }
 
-void require_hit(Env& env) {
-  for (auto& rule : env.axi.errors)
-    if (rule.hits == 0) env.sim.fail("an injected error never matched a transaction; the test did not exercise it");
-}
-
 void test_err_desc_fetch(Env& env) {
-  start(env, 3);
+  start_case(env, 3);
   env.set_memory_fast();
   // Each descriptor goes out alone, so the failed burst holds exactly one slot.
   env.doorbell_batch = 1;
@@ -355,29 +304,21 @@ void test_err_desc_fetch(Env& env) {
 }
 
 void test_err_llr_read(Env& env) {
-  start(env);
+  start_case(env);
   Job& victim = env.job("bad");
-  expect(env, "bad", SFEC_STATUS_AXI_ERROR);
-  add_error(env, false, 1, llr_range(victim), victim.id, int(victim.key("err_skip")));
-  env.run(env.sim.watchdog);
-  require_hit(env);
-  env.finish();
+  run_with_error(env, victim, false, 1, llr_range(victim), int(victim.key("err_skip")), 2);
 }
 
 void test_err_payload_write(Env& env) {
-  start(env);
+  start_case(env);
   Job& victim = env.job("bad");
-  expect(env, "bad", SFEC_STATUS_AXI_ERROR);
-  add_error(env, true, 2, out_range(victim), victim.id, 0, 3);
-  env.run(env.sim.watchdog);
-  require_hit(env);
-  env.finish();
+  run_with_error(env, victim, true, 2, out_range(victim), 0, 3);
 }
 
 // Error on job "bad", then a dependent retransmission, a clean first transmission and a
 // combining one: AXI_ERROR, HARQ_DEP, OK, then a normal combine.
 void poison_flow(Env& env, bool write, int id, int skip) {
-  start(env);
+  start_case(env);
   Job& victim = env.job("bad");
   Job& dependent = env.job("dep");
   expect(env, "bad", SFEC_STATUS_AXI_ERROR);
@@ -398,7 +339,7 @@ void test_poison_llr_read(Env& env) { poison_flow(env, false, 1, 2); }
 void test_poison_harq_read(Env& env) { poison_flow(env, false, 2, 1); }
 
 void test_poison_sticky(Env& env) {
-  start(env);
+  start_case(env);
   for (auto& job : env.jobs)
     if (job->name.rfind("bad", 0) == 0) {
       job->expect_status = SFEC_STATUS_AXI_ERROR;
@@ -419,7 +360,7 @@ void test_poison_sticky(Env& env) {
 }
 
 void test_late_payload_error(Env& env) {
-  start(env);
+  start_case(env);
   env.axi.config.write_latency_max = 20;
   Job& victim = env.job("bad");
   expect(env, "bad", SFEC_STATUS_AXI_ERROR);
@@ -444,7 +385,7 @@ void test_late_payload_error(Env& env) {
 // the HARQ stage after it skip their write-back, which poisons the region, so the combining
 // retransmission behind it fails with HARQ_DEP until a first transmission clears the region.
 void test_early_payload_error(Env& env) {
-  start(env);
+  start_case(env);
   Job& victim = env.job("bad");
   expect(env, "bad", SFEC_STATUS_AXI_ERROR);
   uint64_t out = victim.key("out_addr");
@@ -483,7 +424,7 @@ void test_early_payload_error(Env& env) {
 }
 
 void test_err_cpl_write(Env& env) {
-  start(env, 3);
+  start_case(env, 3);
   env.set_memory_fast();
   std::vector<Job*> list = all_jobs(env);
   RingDriver& ring = *env.rings[0];
@@ -578,7 +519,7 @@ void test_reset_first_access(Env& env) {
 }
 
 void test_reset_mid(Env& env) {
-  start(env);
+  start_case(env);
   std::vector<Job*> list = all_jobs(env);
   for (int round = 0; round < 2; round++) {
     uint64_t when = env.sim.cycle + env.sim.uniform(3000, 9000);
@@ -591,21 +532,7 @@ void test_reset_mid(Env& env) {
     env.sim.apply_reset(int(env.sim.uniform(1, 10)));
     check_reset_values(env);
     env.harq = sfec::HarqState();
-    for (Job* job : list)
-      if (job->posted && !job->done)
-        for (auto& range : job->write_ranges) env.shadow.copy_from(env.memory, range.lo, range.hi - range.lo);
-    std::vector<Job*> next;
-    for (Job* job : list) {
-      if (job->posted && !job->done) {
-        job->done = true;
-        next.push_back(&repost_copy(env, *job));
-      } else if (!job->posted) {
-        next.push_back(job);
-      }
-    }
-    env.abandon_in_flight();
-    env.setup_rings(4);
-    list = next;
+    list = repost_after_reset(env, list);
   }
   env.run_jobs(list, env.sim.watchdog);
   env.finish();
@@ -613,7 +540,7 @@ void test_reset_mid(Env& env) {
 
 // RANDOM MIXES
 void test_mix(Env& env, bool irq) {
-  start(env, 3);
+  start_case(env, 3);
   env.set_memory_hostile();
   env.use_irq = irq;
   std::vector<Job*> list;
@@ -629,7 +556,7 @@ void test_mix(Env& env, bool irq) {
 
 // Random jobs with SLVERR and DECERR on LLR reads, payload writes and descriptor fetches
 void test_mix_errors(Env& env) {
-  start(env, 3);
+  start_case(env, 3);
   env.set_memory_hostile();
   for (auto& job : env.jobs) {
     if (job->trap || !env.sim.chance(0.25)) continue;
@@ -657,7 +584,7 @@ void test_mix_errors(Env& env) {
 
 // THROUGHPUT
 void test_throughput(Env& env) {
-  start(env, 5);
+  start_case(env, 5);
   env.set_memory_throughput();
   env.doorbell_batch = 32;
   uint32_t blocks = 0;
@@ -697,7 +624,7 @@ void test_throughput(Env& env) {
 // when it began. Each such block adds at most the run's mean busy cycles per block, since
 // the 200 blocks are alike and their decode does not depend on memory timing.
 void test_throughput_stall(Env& env) {
-  start(env, 5);
+  start_case(env, 5);
   env.set_memory_throughput();
   env.axi.config.write_latency_max = 200;
   env.axi.config.wready = 0.5;
@@ -823,7 +750,7 @@ void test_throughput_stall(Env& env) {
 // Retransmissions of the throughput run's blocks. The RV0 pass fills the soft buffers and is
 // not timed. The counters are cleared before the RV2 pass is posted.
 void test_throughput_retx(Env& env) {
-  start(env, 5);
+  start_case(env, 5);
   env.set_memory_throughput();
   env.doorbell_batch = 32;
   std::vector<Job*> fill, retx;
@@ -854,13 +781,7 @@ void test_throughput_retx(Env& env) {
   }
 }
 
-struct Entry {
-  const char* name;
-  std::function<void(Env&)> run;
-  uint64_t watchdog;
-};
-
-const std::vector<Entry> kTests = {
+const std::vector<TestEntry> kTests = {
     {"regs", test_regs, 200000},
     {"rings-invalid", test_rings_invalid, 400000},
     {"dec-single", test_case, 400000},
@@ -953,13 +874,7 @@ const std::vector<Entry> kTests = {
 }  // namespace
 
 int run_test(Env& env, const std::string& name) {
-  for (auto& entry : kTests)
-    if (name == entry.name) {
-      env.sim.watchdog = entry.watchdog;
-      entry.run(env);
-      return 0;
-    }
-  if (run_harq_test(env, name)) return 0;
+  if (run_entry(env, kTests, name) || run_harq_test(env, name)) return 0;
   printf("FAIL %s: no such test\n", name.c_str());
   return 1;
 }
