@@ -11,6 +11,7 @@ rtl/common/sfec_shift_modulo.sv
 rtl/common/sfec_burst_split.sv
 rtl/common/sfec_chk_handshake.sv
 rtl/common/sfec_chk_ring_order.sv
+rtl/common/sfec_chk_completion.sv
 rtl/common/sfec_dma_client_rd_chk.sv
 rtl/common/sfec_dma_client_wr_chk.sv
 rtl/common/sfec_fifo_chk.sv

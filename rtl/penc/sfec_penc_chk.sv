@@ -19,25 +19,15 @@ module sfec_penc_chk
     input logic        writing
 );
 
-  // HANDSHAKES
-  sfec_chk_handshake #(
-      .Width($bits(cpl_record_t))
-  ) u_cpl_chk (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .valid  (cpl_valid),
-      .ready  (cpl_ready),
-      .payload(cpl_record)
-  );
-
+  // RESET
   a_quiet_in_reset :
   assert property (@(posedge clk) !rst_n |-> !desc_ready && !cpl_valid && !aw_valid && !w_valid)
   else $error("a polar encoder port is active during reset");
 
-  // COMPLETION ORDER
-  sfec_chk_ring_order #(
+  // COMPLETIONS
+  sfec_chk_completion #(
       .Depth(1)
-  ) u_order_chk (
+  ) u_completion_chk (
       .clk       (clk),
       .rst_n     (rst_n),
       .desc_valid(desc_valid),
@@ -45,7 +35,7 @@ module sfec_penc_chk
       .desc_index(desc_index),
       .cpl_valid (cpl_valid),
       .cpl_ready (cpl_ready),
-      .cpl_index (cpl_record.desc_index)
+      .cpl_record(cpl_record)
   );
 
   // WRITES

@@ -40,16 +40,6 @@ module sfec_pfront_chk
 
   // HANDSHAKES
   sfec_chk_handshake #(
-      .Width($bits(cpl_record_t))
-  ) u_cpl_chk (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .valid  (cpl_valid),
-      .ready  (cpl_ready),
-      .payload(cpl_record)
-  );
-
-  sfec_chk_handshake #(
       .Width(StreamWidth)
   ) u_in_chk (
       .clk    (clk),
@@ -65,10 +55,10 @@ module sfec_pfront_chk
       && !rsp_ready && !in_valid)
   else $error("a polar front end port is active during reset");
 
-  // COMPLETION ORDER
-  sfec_chk_ring_order #(
+  // COMPLETIONS
+  sfec_chk_completion #(
       .Depth(QueueDepth)
-  ) u_order_chk (
+  ) u_completion_chk (
       .clk       (clk),
       .rst_n     (rst_n),
       .desc_valid(desc_valid),
@@ -76,7 +66,7 @@ module sfec_pfront_chk
       .desc_index(desc_index),
       .cpl_valid (cpl_valid),
       .cpl_ready (cpl_ready),
-      .cpl_index (cpl_record.desc_index)
+      .cpl_record(cpl_record)
   );
 
   // STORE OWNERSHIP

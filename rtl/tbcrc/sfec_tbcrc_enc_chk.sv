@@ -35,16 +35,6 @@ module sfec_tbcrc_enc_chk
 
   // HANDSHAKES
   sfec_chk_handshake #(
-      .Width($bits(cpl_record_t))
-  ) u_cpl_chk (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .valid  (cpl_valid),
-      .ready  (cpl_ready),
-      .payload(cpl_record)
-  );
-
-  sfec_chk_handshake #(
       .Width($bits(enc_cmd_t))
   ) u_cmd_chk (
       .clk    (clk),
@@ -85,10 +75,10 @@ module sfec_tbcrc_enc_chk
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> beat_room)
   else $error("a payload beat found the buffer full");
 
-  // COMPLETION ORDER
-  sfec_chk_ring_order #(
+  // COMPLETIONS
+  sfec_chk_completion #(
       .Depth(QueueDepth)
-  ) u_order_chk (
+  ) u_completion_chk (
       .clk       (clk),
       .rst_n     (rst_n),
       .desc_valid(desc_valid),
@@ -96,7 +86,7 @@ module sfec_tbcrc_enc_chk
       .desc_index(desc_index),
       .cpl_valid (cpl_valid),
       .cpl_ready (cpl_ready),
-      .cpl_index (cpl_record.desc_index)
+      .cpl_record(cpl_record)
   );
 
   a_done_wanted :
