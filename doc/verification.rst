@@ -580,8 +580,9 @@ strobes, B only for an outstanding burst, read beats only against a request) com
 own checker into ``sfec_host``, ``sfec_ldrr``, ``sfec_harq``, ``sfec_tbcrc``,
 ``sfec_tbcrc_enc``, ``sfec_ldenc``, ``sfec_pfront`` and ``sfec_polar_writer``.
 The checkers of ``sfec_pfront``, ``sfec_penc`` and the encode side of ``sfec_tbcrc``
-take their completion order (every accepted descriptor completed once, in ring order)
-from ``sfec_chk_ring_order``.
+take their completion checks from ``sfec_chk_completion``, which holds the record
+handshake and the completion order (every accepted descriptor completed once, in ring
+order) of ``sfec_chk_ring_order``.
 
 .. list-table::
    :header-rows: 1

@@ -211,4 +211,3 @@ bool run_entry(Env& env, const std::vector<TestEntry>& table, const std::string&
 
 int run_test(Env& env, const std::string& name);
 bool run_harq_test(Env& env, const std::string& name);  // harq_tests.cpp
-extern const std::vector<std::string> kTestNames;
