@@ -1,20 +1,31 @@
 [tasks]
 bmc
 cover
+bmc_wrap wrap
+reach_wrap wrap
 
 [options]
 bmc: mode bmc
 bmc: depth 16
 cover: mode cover
 cover: depth 16
+bmc_wrap: mode bmc
+bmc_wrap: depth 20
+reach_wrap: mode bmc
+reach_wrap: depth 20
+reach_wrap: expect fail
+reach_wrap: vcd_sim on
 
 [engines]
-bmc: abc bmc3
+~cover: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -DFORMAL sfec_pkg.sv sfec_host_pkg.sv sfec_dma_rd_if.sv sfec_desc_if.sv sfec_fifo.sv sfec_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv sfec_host_queue.sv sfec_host_fetch.sv sfec_host_fetch_formal.sv --top sfec_host_fetch_formal
+~wrap: read_slang -DFORMAL sfec_pkg.sv sfec_host_pkg.sv sfec_dma_rd_if.sv sfec_desc_if.sv sfec_fifo.sv sfec_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv sfec_host_queue.sv sfec_host_fetch.sv sfec_host_fetch_formal.sv --top sfec_host_fetch_formal
+bmc_wrap: read_slang -DFORMAL sfec_pkg.sv sfec_host_pkg.sv sfec_dma_rd_if.sv sfec_desc_if.sv sfec_fifo.sv sfec_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv sfec_host_queue.sv sfec_host_fetch.sv sfec_host_fetch_formal.sv -G SizeLog2Top=1 -G RingsUsed=4'b0001 -G QueueDepth=2 -G RouteDepth=2 --top sfec_host_fetch_formal
+reach_wrap: read_slang -DFORMAL -DFORMAL_REACH sfec_pkg.sv sfec_host_pkg.sv sfec_dma_rd_if.sv sfec_desc_if.sv sfec_fifo.sv sfec_ram_1r1w.sv fakeregfile_128x64.sv fakeregfile_64x64.sv fakeregfile_32x46.sv sfec_host_queue.sv sfec_host_fetch.sv sfec_host_fetch_formal.sv -G SizeLog2Top=1 -G RingsUsed=4'b0001 -G QueueDepth=2 -G RouteDepth=2 --top sfec_host_fetch_formal
 prep -flatten -top sfec_host_fetch_formal
+reach_wrap: chformal -assert -remove c:* c:*wrap_delivered %d
 memory_map
 opt -full
 opt_clean -purge

@@ -3,10 +3,11 @@ module sfec_host_fetch_formal
   import sfec_pkg::*;
   import sfec_host_pkg::*;
 #(
-    parameter int unsigned QueueDepth  = 4,
-    parameter int unsigned RouteDepth  = 4,
+    parameter int unsigned QueueDepth = 4,
+    parameter int unsigned RouteDepth = 4,
     parameter int unsigned MemoryDepth = 4,
-    parameter int unsigned SizeLog2Top = 4
+    parameter int unsigned SizeLog2Top = 4,
+    parameter logic [NumRings-1:0] RingsUsed = '1
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -27,7 +28,8 @@ module sfec_host_fetch_formal
 
   // RING SETTINGS
   // Sizes of 2 to 2^SizeLog2Top entries, weights of 0 to 3 and bases anywhere in the first page, so
-  // that rings cross a 4 KB boundary. They change only in reset.
+  // that rings cross a 4 KB boundary. They change only in reset. Rings outside RingsUsed are
+  // never enabled and get no descriptors.
   logic        [NumRings-1:0] ring_enable;
   weight_t     [NumRings-1:0] ring_weight;
   size_log2_t  [NumRings-1:0] ring_size_log2;
@@ -116,9 +118,10 @@ module sfec_host_fetch_formal
     assign size[ring] = ring_index_t'(1) << ring_size_log2[ring];
     assign mask[ring] = slot_mask(ring_size_log2[ring]);
 
-    assign post[ring] = free[ring] && ((desc_prod[ring] - cpl_cons[ring]) < size[ring]);
+    assign post[ring] = free[ring] && RingsUsed[ring]
+        && ((desc_prod[ring] - cpl_cons[ring]) < size[ring]);
     assign consume[ring] = free[4+ring] && (delivered_q[ring] != cpl_cons[ring]);
-    assign ring_enable[ring] = free[12+ring];
+    assign ring_enable[ring] = free[12+ring] && RingsUsed[ring];
     assign ring_halted[ring] = free[16+ring];
     assign ring_clear[ring] = free[20+ring] && !ring_enable[ring]
         && (desc_cons[ring] == delivered_q[ring]);
@@ -183,14 +186,21 @@ module sfec_host_fetch_formal
 
   // PROPERTIES
   // Every delivered descriptor is the next one of its ring and holds the beat fetched from
-  // its slot, so none is lost, repeated or reordered.
+  // its slot, so none is lost, repeated or reordered. A burst reads slots of one ring only.
+  logic [NumRings-1:0] burst_in_ring;
+
   for (genvar ring = 0; ring < NumRings; ring++) begin : g_check
-    tag_t expected_tag;
-    logic expected_error;
+    tag_t       expected_tag;
+    logic       expected_error;
+    beat_addr_t burst_offset;
 
     assign expected_tag = tag_t'(desc_base[ring]) + tag_t'(delivered_q[ring][SlotWidth-1:0]
         & mask[ring]);
     assign expected_error = faulty(expected_tag);
+
+    assign burst_offset = fetch_rd.req_addr - desc_base[ring];
+    assign burst_in_ring[ring] = RingsUsed[ring] && (burst_offset < beat_addr_t'(size[ring]))
+        && ((burst_offset + beat_addr_t'(fetch_rd.req_len)) < beat_addr_t'(size[ring]));
 
 `ifdef FORMAL
     always_comb begin
@@ -220,14 +230,30 @@ module sfec_host_fetch_formal
         (desc_cons[ring] - cpl_cons[ring]) <= size[ring])
     else $error("ring %0d fetched a slot whose completion is unconsumed", ring);
 `endif
+
+`ifdef FORMAL_REACH
+    // RING WRAP
+    // Descriptor S of a ring of S entries takes slot 0 again. This assertion fails once it
+    // is delivered, and the reach task expects it to fail.
+    always_comb begin
+      if (rst_n && !start_q) begin
+        wrap_delivered : assert (!(desc_valid[ring] && delivered_q[ring] == size[ring]));
+      end
+    end
+`endif
   end
 
 `ifdef FORMAL
   always_comb begin
     if (rst_n && !start_q) begin
+      assert (!fetch_rd.req_valid || burst_in_ring != '0);
       cover (request_fire && fetch_rd.req_len == 4'd1 && fetch_rd.req_addr[5:0] == 6'd62);
     end
   end
+`else
+  a_burst_within_ring :
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_rd.req_valid |-> burst_in_ring != '0)
+  else $error("fetch burst leaves its ring");
 `endif
 
 endmodule
