@@ -846,17 +846,32 @@ bounded proof (BMC) covers only traces of its depth from reset.
        route FIFO of 4 bursts, rings of 2 to 16 entries at bases that cross a 4 KB
        line, weights of 0 to 3, enables, halts and register writes at random,
        software posting up to CPL_CONS plus the ring size, and a memory that answers
-       bursts in order with SLVERR on chosen addresses
+       bursts in order with SLVERR on chosen addresses. Again with ring 0 alone at 2
+       entries (``SIZE_LOG2`` of 1) and queues and route FIFO of 2 entries.
      - Every descriptor delivered to a pipeline is the next of its ring and carries its
        index and the data of its own slot, or zero with the fetch-error flag when its
        beat failed. DESC_CONS never passes DESC_PROD or the slot of an unconsumed
-       completion.
+       completion. Every fetch burst lies within the slots of one ring.
      - bounded, 16 cycles from reset (BMC). Within the bound the covers reach a failed
        fetch delivered as the second descriptor of every ring and a two-beat burst
-       ending at a 4 KB line. A ring's fifth descriptor is not reached, so ring wrap
-       and index wrap are outside the bound. PDR ran 25 minutes, 30 minutes with
-       queues of two entries, and 15 minutes with queues and route FIFO of two entries
-       and rings of two and four entries, without a result.
+       ending at a 4 KB line. A ring's fifth descriptor is not reached. The 2-entry
+       ring runs 20 cycles, and its third descriptor takes slot 0 again. The reach
+       task keeps only an assertion that no such descriptor is delivered and expects
+       it to fail (``expect fail``), which shows that one is delivered in cycle 19, so
+       the BMC checks the first ring wrap at its earliest cycle. Copies that do not
+       mask the slot address to the ring size or do not cut bursts at the ring end
+       fail both BMCs in cycle 15 on the burst property. Without that property the
+       first copy fails only the wrap BMC, in cycle 19, and the second needs 23
+       cycles. A copy whose burst limit at the ring end is one short stalls on the
+       ring's last slot, so the reach task fails on it, and both BMCs pass because no
+       property asks for progress. The wrap of the 16-bit indices is outside every
+       bound, because their width is a package constant and not a parameter of the
+       unit (``test-host`` covers it). With all four rings at 2 entries, each step
+       from cycle 16 on took twice as long as the one before. The burst property and
+       the two wrap tasks add about 50 processor-seconds, and ``make
+       formal-host_fetch`` took 78 on a loaded machine, against 25 before. PDR ran 25
+       minutes, 30 minutes with queues of two entries, and 15 minutes with queues and
+       route FIFO of two entries and rings of two and four entries, without a result.
    * - ``formal-dma_read``
      - ``sfec_dma_read`` with two clients and four slots, and again with two slots
        and no floor for the second client, so that the first can hold both. The
@@ -931,9 +946,11 @@ took about four minutes on a loaded machine. Within 12 cycles a job runs from it
 command to its first write, so the bound covers the hand-over from one job's writes to
 the next job's reads and one batch, but not a full poison table, a batch closed on its
 block count or buffer room, or a second write-back of a region that an earlier job
-poisoned. On copies of the unit with the front's wait for an older overlapping entry
-removed, or with the writer's batch hold removed, the job finds a counterexample at
-step 8. A copy whose own reads skip the check for the job's open writes passes the
+poisoned. The 8-entry table, the 16-block batch and the 1,024-beat buffer are
+constants of ``sfec_harq_pkg`` and not parameters of the unit, so the job cannot
+shrink them to reach these cases. On copies of the unit with the front's wait for an
+older overlapping entry removed, or with the writer's batch hold removed, the job finds
+a counterexample at step 8. A copy whose own reads skip the check for the job's open writes passes the
 bound. ``make formal-sim`` runs the same
 wrapper in Verilator for 200,000 cycles with resets in traffic, where the concurrent
 forms of the properties are checked. ``a_read_request_apart`` and
