@@ -122,7 +122,7 @@ the output buffer (interface specification, Global registers).
 | Cover points of the test plan reached | all | 33 of 33 | `make coverage-check` in `make ci` |
 | Planted faults, M01 to M55 (M55 placed by hand on the busy counters) | caught, or proved equivalent, at most two waived | every row caught except M05, M06, M32 and M38 (proved equivalent by eqy), M33 (proved unobservable) and M18 and M30 (waived) | `make mutant-<id>` in `make ci` |
 | Formal, host completion writes, FIFOs, planted fault M33 | proof | proved for traces of any length | `make formal-host_cpl`, `formal-fifo`, `formal-m33` |
-| Formal, descriptor fetch, DMA read order and progress, HARQ interlock | proof | bounded, 16, 14 and 12 cycles from reset, DMA read also at two slots through the reuse of a slot-order entry | `make formal-host_fetch`, `formal-dma_read`, `formal-harq` |
+| Formal, descriptor fetch, DMA read order and progress, HARQ interlock | proof | bounded, 16, 14 and 12 cycles from reset, and through a ring's wrap (fetch, one two-entry ring, 20 cycles) and the reuse of a slot-order entry (DMA read at two slots) | `make formal-host_fetch`, `formal-dma_read`, `formal-harq` |
 | Synthesis of every unit alone at the slow corner before placement | 3.0 ns | met, lowest slack +177.8 ps (`sfec_ldcore`, 384 lanes), `sfec_pscl` +468.4 ps with 652,893 cells | `make synth SFEC_TOP=<unit>` |
 | Synthesis of `sfec_top`, 384 lanes, earlier tree, the same corner | 3.0 ns | met, +108.3 ps, 2,737,853 cells | `make synth` |
 | Layout of whole units, `sfec_host` and `sfec_tbcrc_enc` | every net routed, no router DRC, no negative slack at WC and BC | both clean | `make pnr SFEC_TOP=<unit>` |
@@ -163,9 +163,12 @@ notes. `make bler` and `make bler-polar` run outside CI.
   and it cannot run on a build with N up to 128, because its polar decodes have N of
   256 and 512.
 - The fetch, DMA read and HARQ interlock proofs are bounded, because longer or unbounded
-  runs gave no result in time. They miss a ring's index wrap, a full poison table and a
-  batch closed by count or room, and they reach the reuse of a slot-order entry only at
-  two slots and in the last cycle of the bound. The bound checkers
+  runs gave no result in time. They miss the wrap of the 16-bit ring indices, a full
+  poison table and a batch closed by count or room, because those sizes are package
+  constants. They reach the wrap of a ring's slots only on one ring of two entries, and
+  the reuse of a slot-order entry only at two slots, each once near the end of the
+  bound. The fetch job has no progress property, so a stalled fetch is seen only by its
+  reach task and covers. The bound checkers
   check the same properties in simulation.
 - That `sfec_harq` takes the pack data only with its valid is argued, not proved, in
   the M33 proof. M44 does not show at the ports and is caught by an assertion only.
