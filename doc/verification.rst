@@ -320,6 +320,15 @@ one target per test, each with its own seed.
   A hold keeps back the B responses of writes to a chosen range until a release
   condition of the test turns true. Later writes of the same ID wait behind it, as
   AXI orders B responses per ID.
+- Runs on other seeds than the test targets' can replace the timing of a test from the
+  command line. The options are ``+mem_read_latency=MIN,MAX`` and
+  ``+mem_write_latency=MIN,MAX`` in cycles, ``+mem_ready=P`` for ARREADY, AWREADY and
+  WREADY, ``+mem_valid=P`` for RVALID and BVALID, ``+mem_interleave=0`` and
+  ``+mem_reorder=0`` for R beats and B responses in the order they fall due, and
+  ``+lite_gap=P`` and ``+lite_ready=P`` for the register master. They are applied
+  again in every cycle, so they also override what the test sets later. Tests that
+  depend on their own timing (the throughput runs, the stall windows, the held
+  responses) are not meant to run with them.
 - ``AxiMonitor`` checks the memory port: VALID low in reset, RREADY and BREADY high
   outside it, payload stable while stalled, legal bursts (INCR, 64-byte beats, at
   most 16 beats, no 4 KB crossing, 40-bit addresses, IDs of this build), W beats

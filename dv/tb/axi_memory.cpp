@@ -117,6 +117,7 @@ void AxiMemory::match_writes() {
 // CHANNEL DRIVE
 void AxiMemory::drive() {
   auto* top = sim_.top.get();
+  if (pin) pin(config);
   arready_ = sim_.chance(config.arready);
   awready_ = sim_.chance(config.awready);
   wready_ = sim_.chance(config.wready);

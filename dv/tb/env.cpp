@@ -48,6 +48,51 @@ Env::Env(int argc, char** argv, const std::string& test, uint64_t seed)
     sim.note("build sizes Lanes %u, PsclLanes %u, PsclMaxLog2N %u", sizes.lanes, sizes.pscl_lanes,
              sizes.pscl_max_log2_n);
 
+  // Memory and register timing from the command line, which replaces the test's own on
+  // every cycle, for runs on other seeds than those of the test targets
+  std::vector<std::function<void(MemoryConfig&)>> memory_pins;
+  std::vector<std::function<void(AxiLite&)>> register_pins;
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    auto eq = arg.find('=');
+    if (arg.rfind("+mem_", 0) != 0 && arg.rfind("+lite_", 0) != 0) continue;
+    if (eq == std::string::npos) sim.fail("timing option %s has no value", arg.c_str());
+    std::string name = arg.substr(1, eq - 1), value = arg.substr(eq + 1);
+    auto comma = value.find(',');
+    double first = std::stod(value);
+    double second = comma == std::string::npos ? first : std::stod(value.substr(comma + 1));
+    uint64_t lo = uint64_t(first), hi = uint64_t(second);
+    if (name == "mem_read_latency")
+      memory_pins.push_back([lo, hi](MemoryConfig& c) { c.read_latency_min = lo, c.read_latency_max = hi; });
+    else if (name == "mem_write_latency")
+      memory_pins.push_back([lo, hi](MemoryConfig& c) { c.write_latency_min = lo, c.write_latency_max = hi; });
+    else if (name == "mem_ready")
+      memory_pins.push_back([first](MemoryConfig& c) { c.arready = c.awready = c.wready = first; });
+    else if (name == "mem_valid")
+      memory_pins.push_back([first](MemoryConfig& c) { c.rvalid = c.bvalid = first; });
+    else if (name == "mem_interleave")
+      memory_pins.push_back([lo](MemoryConfig& c) { c.interleave = lo != 0; });
+    else if (name == "mem_reorder")
+      memory_pins.push_back([lo](MemoryConfig& c) { c.reorder = lo != 0; });
+    else if (name == "lite_gap")
+      register_pins.push_back([first](AxiLite& lite) { lite.gap_probability = first; });
+    else if (name == "lite_ready")
+      register_pins.push_back([first](AxiLite& lite) { lite.ready_probability = first; });
+    else
+      sim.fail("unknown timing option %s", arg.c_str());
+    bool latency = name.find("latency") != std::string::npos;
+    if (first < 0 || second < first || (!latency && second > 1))
+      sim.fail("timing option %s is out of range", arg.c_str());
+  }
+  if (!memory_pins.empty())
+    axi.pin = [memory_pins](MemoryConfig& config) {
+      for (auto& apply : memory_pins) apply(config);
+    };
+  if (!register_pins.empty())
+    regs.pin = [register_pins](AxiLite& lite) {
+      for (auto& apply : register_pins) apply(lite);
+    };
+
   sim.add(&regs);
   sim.add(&axi);
   sim.add(&monitor);

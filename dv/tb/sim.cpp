@@ -179,6 +179,7 @@ void AxiLite::write(uint32_t address, uint32_t data, uint8_t strobe, uint8_t* re
 
 void AxiLite::drive() {
   auto* top = sim_.top.get();
+  if (pin) pin(*this);
   bool eager = no_gaps_once;
   if (read_pending_ && !ar_done_ && !arvalid_) arvalid_ = eager || !sim_.chance(gap_probability);
   if (write_pending_ && !aw_done_ && !awvalid_) awvalid_ = eager || !sim_.chance(gap_probability);

@@ -98,6 +98,7 @@ class AxiLite : public Agent {
 
   double gap_probability = 0.3;
   double ready_probability = 0.7;
+  std::function<void(AxiLite&)> pin;  // settings from the command line, over the test's
   bool no_gaps_once = false;
   uint32_t last_rdata = 0;
   uint8_t last_rresp = 0;
@@ -202,6 +203,7 @@ class AxiMemory : public Agent {
   void reset() override;
 
   MemoryConfig config;
+  std::function<void(MemoryConfig&)> pin;  // settings from the command line, over the test's
   std::vector<ErrorRule> errors;
   std::vector<Trap> traps;
   std::vector<WriteWindow> windows;
