@@ -328,7 +328,9 @@ one target per test, each with its own seed.
   ``+lite_gap=P`` and ``+lite_ready=P`` for the register master. They are applied
   again in every cycle, so they also override what the test sets later. Tests that
   depend on their own timing (the throughput runs, the stall windows, the held
-  responses) are not meant to run with them.
+  responses) are not meant to run with them. ``+trace`` prints every AR, AW and B of the
+  memory port and every completion, and for each decode job the bytes where the memory
+  differs from the model's writes.
 - ``AxiMonitor`` checks the memory port: VALID low in reset, RREADY and BREADY high
   outside it, payload stable while stalled, legal bursts (INCR, 64-byte beats, at
   most 16 beats, no 4 KB crossing, 40-bit addresses, IDs of this build), W beats
@@ -344,6 +346,13 @@ one target per test, each with its own seed.
   word. It then compares the payload and HARQ bytes the job wrote, checks an OK
   payload against the TB py3gpp encoded, and at the end checks that every job
   completed, the indices agree, no ring is busy and no memory transaction is left.
+  A buffer that a later job in flight also writes is compared at the end instead.
+- After AXI_ERROR the shadow memory takes the bytes the design left in the job's
+  buffers, because the specification leaves them open. It reads them when the harness
+  takes the completion, so a later overlapping job's writes that have already landed
+  are taken too. A later job that combines from such bytes beyond what a clean job in
+  between rewrote can then be checked against its own write-back. A HARQ_DEP job
+  writes nothing, so its buffers keep the model's values and must still hold them.
 
 The model applies poison decisions in ring order, which leaves one result open. A
 combining job whose region overlaps neither the region nor the unsplit entry of the

@@ -200,6 +200,9 @@ void AxiMemory::sample() {
                   (unsigned long long)lo);
     }
     burst.resp = inject(false, burst.id, burst.address, burst.beats);
+    if (trace)
+      sim_.note("AR ID %d 0x%010llx %d beats%s", burst.id, (unsigned long long)burst.address, burst.beats,
+                burst.resp ? " answered with an error" : "");
     if (on_read_issue) on_read_issue(burst.id, burst.address, burst.beats);
     burst.data = mem_.bytes(burst.address, 64ull * burst.beats);
     if (burst.resp)
@@ -213,6 +216,7 @@ void AxiMemory::sample() {
     burst.id = top->m_axi_awid;
     burst.address = top->m_axi_awaddr;
     burst.beats = int(top->m_axi_awlen) + 1;
+    if (trace) sim_.note("AW ID %d 0x%010llx %d beats", burst.id, (unsigned long long)burst.address, burst.beats);
     if (on_write_issue) on_write_issue(burst.id, burst.address, burst.beats);
     writes++;
     aw_pending_.push_back(std::move(burst));
@@ -243,6 +247,9 @@ void AxiMemory::sample() {
     write_queues_[b_id_].pop_front();
     bvalid_ = false;
     burst.done_cycle = sim_.cycle;
+    if (trace)
+      sim_.note("B ID %d 0x%010llx %d beats response %d", burst.id, (unsigned long long)burst.address, burst.beats,
+                burst.resp);
     if (burst.resp == 0) {
       for (int beat = 0; beat < burst.beats; beat++)
         for (int k = 0; k < 64; k++)

@@ -84,6 +84,8 @@ Env::Env(int argc, char** argv, const std::string& test, uint64_t seed)
     if (first < 0 || second < first || (!latency && second > 1))
       sim.fail("timing option %s is out of range", arg.c_str());
   }
+  for (int i = 1; i < argc; i++)
+    if (!std::strcmp(argv[i], "+trace")) trace = axi.trace = true;
   if (!memory_pins.empty())
     axi.pin = [memory_pins](MemoryConfig& config) {
       for (auto& apply : memory_pins) apply(config);
@@ -820,6 +822,9 @@ void Env::check_completion(int r, Job& job, const Completion& completion) {
   job.done = true;
   job.done_cycle = sim.cycle;
   last_completion_ = sim.cycle;
+  if (trace)
+    sim.note("completion of job %s, ring %d index %u: status %u, words 2 to 4 0x%08x 0x%08x 0x%08x", job.name.c_str(), r,
+             job.index, completion.words[0] >> 16 & 0xFF, completion.words[2], completion.words[3], completion.words[4]);
   uint32_t got_index = completion.words[1];
   if (got_index != job.index)
     sim.fail("job %s (ring %d index %u): completion desc_index word is 0x%08x", job.name.c_str(), r, job.index, got_index);
@@ -910,6 +915,20 @@ void Env::check_decode(Job& job, const Completion& completion) {
   int status = int(result.status);
   const char* name = job.name.c_str();
 
+  // Traced runs show where the memory differs from the model's writes before any check fails
+  if (trace)
+    for (auto& write : result.writes) {
+      std::vector<size_t> differ;
+      for (size_t k = 0; k < write.data.size(); k++)
+        if (memory.read(write.addr + k) != write.data[k]) differ.push_back(k);
+      sim.note("job %s: model %s write of %zu bytes at 0x%010llx, %zu bytes differ in memory", name,
+               write.kind == sfec::MemWrite::Kind::Harq ? "HARQ" : "payload", write.data.size(),
+               (unsigned long long)write.addr, differ.size());
+      for (size_t i = 0; i < std::min<size_t>(differ.size(), 16); i++)
+        sim.note("job %s: byte %zu is 0x%02x, the model gives 0x%02x", name, differ[i],
+                 memory.read(write.addr + differ[i]), write.data[differ[i]]);
+    }
+
   for (int w = 0; w < 16; w++) {
     uint32_t want;
     std::memcpy(&want, &result.record[4 * w], 4);
@@ -948,7 +967,10 @@ void Env::check_decode(Job& job, const Completion& completion) {
       compare(job, range, harq_kind ? "HARQ buffer" : "payload");
     }
   }
-  if (!exact)
+  // A HARQ_DEP job writes nothing, so the model's values stay. Its buffers can already hold
+  // the writes of a later job that overlaps them, such as a retransmission that combines from
+  // a part of the region no poisoned entry covers, and that job reads the model's values.
+  if (!exact && status != SFEC_STATUS_HARQ_DEP)
     for (auto& range : job.write_ranges) {
       bool harq_range = !(range.lo == job.plan.desc.out_addr);
       if (harq_range && job.harq_intact) continue;

@@ -106,6 +106,7 @@ class Env {
   std::vector<std::unique_ptr<Job>> jobs;
   std::string case_dir;
   bool use_irq = true;
+  bool trace = false;  // print every completion
   uint32_t doorbell_batch = 3;
   uint64_t compared_bytes = 0;
   uint64_t deferred_bytes = 0;

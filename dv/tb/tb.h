@@ -204,6 +204,7 @@ class AxiMemory : public Agent {
 
   MemoryConfig config;
   std::function<void(MemoryConfig&)> pin;  // settings from the command line, over the test's
+  bool trace = false;                       // print every AR, AW and B
   std::vector<ErrorRule> errors;
   std::vector<Trap> traps;
   std::vector<WriteWindow> windows;
