@@ -334,9 +334,12 @@ one target per test, each with its own seed.
 - ``AxiMonitor`` checks the memory port: VALID low in reset, RREADY and BREADY high
   outside it, payload stable while stalled, legal bursts (INCR, 64-byte beats, at
   most 16 beats, no 4 KB crossing, 40-bit addresses, IDs of this build), W beats
-  matching their AW, and B only for outstanding writes. It fails any HARQ read that
-  overlaps a HARQ write still awaiting its B response, or one that lies in no posted
-  job's region.
+  matching their AW, and B only for outstanding writes. It fails any HARQ read whose
+  job's region overlaps the region of a HARQ write still awaiting its B response, or a
+  read that lies in no posted job's region. A burst belongs to the jobs whose stored or
+  new span holds it and that have not yet read or written one of its beats, since a job
+  whose write-back has been acknowledged stays posted until the harness takes its
+  completion.
 - ``RingDriver`` plays software. It posts descriptors, rings the doorbell in batches,
   services completions on the interrupt or by polling, and checks that
   ``DESC_CONS`` and ``CPL_PROD`` never run past the doorbell or the written records

@@ -40,6 +40,10 @@ void AxiMonitor::check_request(const char* name, const Channel& held, uint64_t a
 // B response. An AW accepted in the same cycle as the AR counts, because the memory may order
 // the two either way. Readers are the combining jobs whose stored span holds the read, writers
 // the write-back jobs whose new span holds the write (their whole regions when none does).
+// Every job reads each beat of its stored span and writes each beat of its new span once, so
+// a job already seen to move a beat of the burst is left out. A job whose write-back has been
+// acknowledged can stay posted until the harness takes its completion, and it would otherwise
+// be taken for the writer of a later job's burst on the same beats.
 namespace {
 
 bool in_span(const AxiMonitor::HarqRegion& region, const Range& burst, uint64_t bytes) {
@@ -56,14 +60,35 @@ std::string job_list(const std::vector<std::pair<int, Range>>& jobs) {
 
 }  // namespace
 
+AxiMonitor::Owners AxiMonitor::owners(const Range& burst, bool write) const {
+  Owners fresh, spanned, overlapping;
+  for (auto& [owner, region] : harq_regions) {
+    if (!(write ? region.writeback : region.combine)) continue;
+    if (in_span(region, burst, write ? region.write_bytes : region.read_bytes)) {
+      spanned.emplace_back(owner, region.range);
+      auto& seen = write ? region.written_beats : region.read_beats;
+      bool moved = false;
+      for (uint64_t beat = burst.lo; beat < burst.hi; beat += 64) moved = moved || seen.count(beat);
+      if (!moved) fresh.emplace_back(owner, region.range);
+    } else if (region.range.overlaps(burst.lo, burst.hi)) {
+      overlapping.emplace_back(owner, region.range);
+    }
+  }
+  return !fresh.empty() ? fresh : !spanned.empty() ? spanned : overlapping;
+}
+
+// Only a burst that one job alone can own is booked to it
+void AxiMonitor::mark(const Owners& owners, const Range& burst, bool write) {
+  if (owners.size() != 1) return;
+  auto region = harq_regions.find(owners[0].first);
+  if (region == harq_regions.end()) return;
+  auto& seen = write ? region->second.written_beats : region->second.read_beats;
+  for (uint64_t beat = burst.lo; beat < burst.hi; beat += 64) seen.insert(beat);
+}
+
 void AxiMonitor::check_harq_read(uint64_t address, uint32_t len, bool first, bool accepted) {
   Range read{address, address + 64ull * (len + 1)};
-  std::vector<std::pair<int, Range>> readers;
-  for (auto& [owner, region] : harq_regions)
-    if (region.combine && in_span(region, read, region.read_bytes)) readers.emplace_back(owner, region.range);
-  for (auto& [owner, region] : harq_regions)
-    if (readers.empty() && region.combine && region.range.overlaps(read.lo, read.hi))
-      readers.emplace_back(owner, region.range);
+  Owners readers = owners(read, false);
   if (readers.empty())
     sim_.fail("HARQ read at 0x%010llx..0x%010llx lies in no combining job's HARQ region", (unsigned long long)read.lo,
               (unsigned long long)read.hi);
@@ -75,13 +100,7 @@ void AxiMonitor::check_harq_read(uint64_t address, uint32_t len, bool first, boo
   const char* phase = accepted ? (first ? "presented and accepted" : "accepted") : "presented";
   uint64_t read_since = first ? sim_.cycle : ar_.since;
   auto check = [&](const HarqWrite& write, const char* state) {
-    std::vector<std::pair<int, Range>> writers;
-    for (auto& [owner, region] : harq_regions)
-      if (region.writeback && in_span(region, write.range, region.write_bytes))
-        writers.emplace_back(owner, region.range);
-    for (auto& [owner, region] : harq_regions)
-      if (writers.empty() && region.writeback && region.range.overlaps(write.range.lo, write.range.hi))
-        writers.emplace_back(owner, region.range);
+    Owners writers = write.writers;
     if (writers.empty()) writers.emplace_back(-1, write.range);
     for (auto& [reader, reader_range] : readers)
       for (auto& [writer, writer_range] : writers)
@@ -100,9 +119,11 @@ void AxiMonitor::check_harq_read(uint64_t address, uint32_t len, bool first, boo
   auto* top = sim_.top.get();
   if (accepted && top->m_axi_awvalid && top->m_axi_awready && top->m_axi_awid == 1) {
     HarqWrite now{{top->m_axi_awaddr, top->m_axi_awaddr + 64ull * (top->m_axi_awlen + 1)},
-                  aw_.pending ? aw_.since : sim_.cycle, sim_.cycle};
+                  aw_.pending ? aw_.since : sim_.cycle, sim_.cycle, {}};
+    now.writers = owners(now.range, true);
     check(now, "is accepted in the same cycle");
   }
+  if (accepted) mark(readers, read, false);
 }
 
 void AxiMonitor::sample() {
@@ -143,7 +164,10 @@ void AxiMonitor::sample() {
       Range range{top->m_axi_awaddr, top->m_axi_awaddr + 64ull * (top->m_axi_awlen + 1)};
       aw_lengths_.push_back(top->m_axi_awlen + 1);
       aw_order_.emplace_back(top->m_axi_awid, range);
-      if (top->m_axi_awid == 1) harq_writes_.push_back({range, aw_.pending ? aw_.since : sim_.cycle, sim_.cycle});
+      if (top->m_axi_awid == 1) {
+        harq_writes_.push_back({range, aw_.pending ? aw_.since : sim_.cycle, sim_.cycle, owners(range, true)});
+        mark(harq_writes_.back().writers, range, true);
+      }
     }
   } else if (aw_.pending) {
     sim_.fail("AWVALID dropped before AWREADY");

@@ -7,6 +7,7 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
 #include <unordered_map>
 #include <vector>
@@ -261,6 +262,8 @@ class AxiMonitor : public Agent {
     uint64_t write_bytes = 0;  // new span of each block
     bool combine = false;
     bool writeback = false;
+    std::set<uint64_t> read_beats;     // beats the job alone could have read, once taken
+    std::set<uint64_t> written_beats;  // beats the job alone could have written, once taken
   };
   std::map<int, HarqRegion> harq_regions;
   std::vector<int> read_ids{0, 1, 2};
@@ -281,11 +284,15 @@ class AxiMonitor : public Agent {
     uint32_t len = 0, size = 0, burst = 0, id = 0;
     uint64_t since = 0;  // cycle VALID rose
   };
+  using Owners = std::vector<std::pair<int, Range>>;
   struct HarqWrite {
     Range range;
     uint64_t presented = 0;
     uint64_t accepted = 0;
+    Owners writers;
   };
+  Owners owners(const Range& burst, bool write) const;
+  void mark(const Owners& owners, const Range& burst, bool write);
   void check_request(const char* name, const Channel& now, uint64_t address, uint32_t id,
                      uint32_t len, uint32_t size, uint32_t burst, bool write);
   void check_harq_read(uint64_t address, uint32_t len, bool first, bool accepted);
