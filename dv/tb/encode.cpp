@@ -451,10 +451,14 @@ void test_encode_reset(Env& env) {
     env.sim.wait_until([&] { return encode_writes > 0; }, 200000, "the first coded-bit write");
     env.sim.run(extra);
     uint64_t writes_before = encode_writes;
-    env.sim.wait_until([&] { return encode_writes > writes_before; }, 200000, "a coded-bit write");
-    bool in_flight = false;
-    for (Job* job : list) in_flight = in_flight || (job->posted && !job->done && job->encode);
-    if (!in_flight) env.sim.fail("no encode job is in flight at the reset; the test does not reset mid-job");
+    // An encode job whose completion record is on its way has written all its coded bits
+    auto in_flight = [&] {
+      for (Job* job : list)
+        if (job->posted && !job->done && job->encode && !job->record_cycle) return true;
+      return false;
+    };
+    env.sim.wait_until([&] { return encode_writes > writes_before || !in_flight(); }, 200000, "a coded-bit write");
+    if (!in_flight()) env.sim.fail("no encode job is in flight at the reset; the test does not reset mid-job");
     env.sim.note("reset %d at cycle %llu, on the B response of a coded-bit write, with %zu other memory transactions "
                  "outstanding",
                  round,
