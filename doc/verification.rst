@@ -320,12 +320,26 @@ one target per test, each with its own seed.
   A hold keeps back the B responses of writes to a chosen range until a release
   condition of the test turns true. Later writes of the same ID wait behind it, as
   AXI orders B responses per ID.
+- Runs on other seeds than the test targets' can replace the timing of a test from the
+  command line. The options are ``+mem_read_latency=MIN,MAX`` and
+  ``+mem_write_latency=MIN,MAX`` in cycles, ``+mem_ready=P`` for ARREADY, AWREADY and
+  WREADY, ``+mem_valid=P`` for RVALID and BVALID, ``+mem_interleave=0`` and
+  ``+mem_reorder=0`` for R beats and B responses in the order they fall due, and
+  ``+lite_gap=P`` and ``+lite_ready=P`` for the register master. They are applied
+  again in every cycle, so they also override what the test sets later. Tests that
+  depend on their own timing (the throughput runs, the stall windows, the held
+  responses) are not meant to run with them. ``+trace`` prints every AR, AW and B of the
+  memory port and every completion, and for each decode job the bytes where the memory
+  differs from the model's writes.
 - ``AxiMonitor`` checks the memory port: VALID low in reset, RREADY and BREADY high
   outside it, payload stable while stalled, legal bursts (INCR, 64-byte beats, at
   most 16 beats, no 4 KB crossing, 40-bit addresses, IDs of this build), W beats
-  matching their AW, and B only for outstanding writes. It fails any HARQ read that
-  overlaps a HARQ write still awaiting its B response, or one that lies in no posted
-  job's region.
+  matching their AW, and B only for outstanding writes. It fails any HARQ read whose
+  job's region overlaps the region of a HARQ write still awaiting its B response, or a
+  read that lies in no posted job's region. A burst belongs to the jobs whose stored or
+  new span holds it and that have not yet read or written one of its beats, since a job
+  whose write-back has been acknowledged stays posted until the harness takes its
+  completion.
 - ``RingDriver`` plays software. It posts descriptors, rings the doorbell in batches,
   services completions on the interrupt or by polling, and checks that
   ``DESC_CONS`` and ``CPL_PROD`` never run past the doorbell or the written records
@@ -335,6 +349,13 @@ one target per test, each with its own seed.
   word. It then compares the payload and HARQ bytes the job wrote, checks an OK
   payload against the TB py3gpp encoded, and at the end checks that every job
   completed, the indices agree, no ring is busy and no memory transaction is left.
+  A buffer that a later job in flight also writes is compared at the end instead.
+- After AXI_ERROR the shadow memory takes the bytes the design left in the job's
+  buffers, because the specification leaves them open. It reads them when the harness
+  takes the completion, so a later overlapping job's writes that have already landed
+  are taken too. A later job that combines from such bytes beyond what a clean job in
+  between rewrote can then be checked against its own write-back. A HARQ_DEP job
+  writes nothing, so its buffers keep the model's values and must still hold them.
 
 The model applies poison decisions in ring order, which leaves one result open. A
 combining job whose region overlaps neither the region nor the unsplit entry of the

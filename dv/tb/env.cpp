@@ -40,6 +40,53 @@ Env::Env(int argc, char** argv, const std::string& test, uint64_t seed)
     sim.note("build sizes Lanes %u, PsclLanes %u, PsclMaxLog2N %u", sizes.lanes, sizes.pscl_lanes,
              sizes.pscl_max_log2_n);
 
+  // Memory and register timing from the command line, which replaces the test's own on
+  // every cycle, for runs on other seeds than those of the test targets
+  std::vector<std::function<void(MemoryConfig&)>> memory_pins;
+  std::vector<std::function<void(AxiLite&)>> register_pins;
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    auto eq = arg.find('=');
+    if (arg.rfind("+mem_", 0) != 0 && arg.rfind("+lite_", 0) != 0) continue;
+    if (eq == std::string::npos) sim.fail("timing option %s has no value", arg.c_str());
+    std::string name = arg.substr(1, eq - 1), value = arg.substr(eq + 1);
+    auto comma = value.find(',');
+    double first = std::stod(value);
+    double second = comma == std::string::npos ? first : std::stod(value.substr(comma + 1));
+    uint64_t lo = uint64_t(first), hi = uint64_t(second);
+    if (name == "mem_read_latency")
+      memory_pins.push_back([lo, hi](MemoryConfig& c) { c.read_latency_min = lo, c.read_latency_max = hi; });
+    else if (name == "mem_write_latency")
+      memory_pins.push_back([lo, hi](MemoryConfig& c) { c.write_latency_min = lo, c.write_latency_max = hi; });
+    else if (name == "mem_ready")
+      memory_pins.push_back([first](MemoryConfig& c) { c.arready = c.awready = c.wready = first; });
+    else if (name == "mem_valid")
+      memory_pins.push_back([first](MemoryConfig& c) { c.rvalid = c.bvalid = first; });
+    else if (name == "mem_interleave")
+      memory_pins.push_back([lo](MemoryConfig& c) { c.interleave = lo != 0; });
+    else if (name == "mem_reorder")
+      memory_pins.push_back([lo](MemoryConfig& c) { c.reorder = lo != 0; });
+    else if (name == "lite_gap")
+      register_pins.push_back([first](AxiLite& lite) { lite.gap_probability = first; });
+    else if (name == "lite_ready")
+      register_pins.push_back([first](AxiLite& lite) { lite.ready_probability = first; });
+    else
+      sim.fail("unknown timing option %s", arg.c_str());
+    bool latency = name.find("latency") != std::string::npos;
+    if (first < 0 || second < first || (!latency && second > 1))
+      sim.fail("timing option %s is out of range", arg.c_str());
+  }
+  for (int i = 1; i < argc; i++)
+    if (!std::strcmp(argv[i], "+trace")) trace = axi.trace = true;
+  if (!memory_pins.empty())
+    axi.pin = [memory_pins](MemoryConfig& config) {
+      for (auto& apply : memory_pins) apply(config);
+    };
+  if (!register_pins.empty())
+    regs.pin = [register_pins](AxiLite& lite) {
+      for (auto& apply : register_pins) apply(lite);
+    };
+
   sim.add(&regs);
   sim.add(&axi);
   sim.add(&monitor);
@@ -800,6 +847,9 @@ void Env::check_completion(int r, Job& job, const Completion& completion) {
   job.done = true;
   job.done_cycle = sim.cycle;
   last_completion_ = sim.cycle;
+  if (trace)
+    sim.note("completion of job %s, ring %d index %u: status %u, words 2 to 4 0x%08x 0x%08x 0x%08x", job.name.c_str(), r,
+             job.index, completion.words[0] >> 16 & 0xFF, completion.words[2], completion.words[3], completion.words[4]);
   uint32_t got_index = completion.words[1];
   if (got_index != job.index)
     sim.fail("job %s (ring %d index %u): completion desc_index word is 0x%08x", job.name.c_str(), r, job.index, got_index);
@@ -890,6 +940,20 @@ void Env::check_decode(Job& job, const Completion& completion) {
   int status = int(result.status);
   const char* name = job.name.c_str();
 
+  // Traced runs show where the memory differs from the model's writes before any check fails
+  if (trace)
+    for (auto& write : result.writes) {
+      std::vector<size_t> differ;
+      for (size_t k = 0; k < write.data.size(); k++)
+        if (memory.read(write.addr + k) != write.data[k]) differ.push_back(k);
+      sim.note("job %s: model %s write of %zu bytes at 0x%010llx, %zu bytes differ in memory", name,
+               write.kind == sfec::MemWrite::Kind::Harq ? "HARQ" : "payload", write.data.size(),
+               (unsigned long long)write.addr, differ.size());
+      for (size_t i = 0; i < std::min<size_t>(differ.size(), 16); i++)
+        sim.note("job %s: byte %zu is 0x%02x, the model gives 0x%02x", name, differ[i],
+                 memory.read(write.addr + differ[i]), write.data[differ[i]]);
+    }
+
   for (int w = 0; w < 16; w++) {
     uint32_t want;
     std::memcpy(&want, &result.record[4 * w], 4);
@@ -928,7 +992,10 @@ void Env::check_decode(Job& job, const Completion& completion) {
       compare(job, range, harq_kind ? "HARQ buffer" : "payload");
     }
   }
-  if (!exact)
+  // A HARQ_DEP job writes nothing, so the model's values stay. Its buffers can already hold
+  // the writes of a later job that overlaps them, such as a retransmission that combines from
+  // a part of the region no poisoned entry covers, and that job reads the model's values.
+  if (!exact && status != SFEC_STATUS_HARQ_DEP)
     for (auto& range : job.write_ranges) {
       bool harq_range = !(range.lo == job.plan.desc.out_addr);
       if (harq_range && job.harq_intact) continue;
