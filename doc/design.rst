@@ -1367,10 +1367,13 @@ minutes of Yosys with a peak of 11.9 GB, and timing took about 20 minutes.
 
 The gate-level runs use a reduced top (``Lanes`` 32, ``PsclLanes`` 16,
 ``PsclMaxLog2N`` 8), synthesized by ``make synth SFEC_LANES=32 SFEC_PSCL_LANES=16
-SFEC_PSCL_LOG2N=8`` from the current RTL before the per-group read addresses of
-``sfec_pscl``. It has 1,142,158 cells and 316 macros in 230,850 um2 and took 1 hour
-51 minutes at a peak of 5.4 GB. It is not timed, because the timing step was stopped
-for memory.
+SFEC_PSCL_LOG2N=8``. On the current tree it maps to 1,167,141 cells and 316 macros in
+234,566 um2, in 1 hour 47 minutes at a peak of 5.5 GB on two cores beside the
+full-size run. Its worst slack is +473.2 ps on the mapped netlist and after electrical
+repair, with no violating endpoint, on the half-cycle path into the read-address
+registers of the DMA read buffer. The paths out of the falling-edge registers have
++1,202.7 ps. The earlier netlist of the gate-level runs, from the tree before the
+per-group read addresses of ``sfec_pscl``, had 1,142,158 cells.
 
 Flow settings
 ~~~~~~~~~~~~~

@@ -1513,10 +1513,13 @@ compiles them. ``GATE_JOBS`` sets the compile jobs and ``GATE_OPT`` (``-O0``) th
 C++ optimization, because the test runs about 2,000 cycles. Icarus needs about 11 kB
 of memory per cell.
 
-The reduced top was synthesized with ``make synth SFEC_LANES=32 SFEC_PSCL_LANES=16
-SFEC_PSCL_LOG2N=8`` to 1,142,158 cells and 316 macros, of which 14 kept modules hold
-20,000 cells or more. Its tree is this release's RTL before the path memory of
-``sfec_pscl`` got a read-address register per group. The first pass of ``gate-test``
+The gate-level runs so far read a reduced top synthesized with ``make synth
+SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8`` to 1,142,158 cells and 316 macros,
+of which 14 kept modules hold 20,000 cells or more. Its tree is this release's RTL
+before the path memory of ``sfec_pscl`` got a read-address register per group, before
+the build-size checks and before the grouped RAMs. The current tree synthesizes to
+1,167,141 cells (design notes, Top-level synthesis), and neither run has read that
+netlist yet. The first pass of ``gate-test``
 took 3 minutes 12 seconds at 10.9 GB, the blocks and the top 31 minutes at up to
 2.2 GB (``sfec_pscl_llr``), and the compile 26 minutes with two jobs. The runs
 so far:
