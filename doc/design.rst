@@ -1350,28 +1350,32 @@ under five minutes.
 Top-level synthesis
 ~~~~~~~~~~~~~~~~~~~
 
-The full-size ``sfec_top`` (384 lanes, ``make synth``) was synthesized from an earlier
-tree, before the HARQ blocker mask, the planner's four-bit divisions, the search stage
-of ``sfec_polar_build``, the quartered output buffer of ``sfec_ldctl`` (about 100,000
-cells more), the registered macro inputs of ``sfec_ldcore`` and the grouped path
-memory of ``sfec_pscl``. It mapped to 2,737,853 cells and 597,093 um2 in 3 hours 16
-minutes of Yosys with a peak of 11.9 GB, and timing took about 20 minutes.
+The full-size ``sfec_top`` (384 lanes, ``make synth``) maps to 2,875,535 cells and
+1,057 macros in 620,229 um2, in 3 hours 15 minutes of Yosys with a peak of 11.8 GB,
+beside unit syntheses, the reduced top and testbench builds. Timing took 32 minutes
+at a peak of 13.1 GB.
 
-- It meets 3.0 ns before placement with +108.3 ps after electrical repair and no
-  violating endpoint.
-- The 14 endpoints under +335 ps are all in the lightest-row search of
-  ``sfec_polar_build`` in ``sfec_penc``, which now has its own stage (+760 ps in the
-  unit's own run). The next are in the path ordering of ``sfec_pscl`` at +593 ps.
-- Before the repair the worst slack is −219.5 ps, all of it at the read enables of the
-  90 path-memory tiles of ``sfec_pscl``, driven by one gate.
+- It meets 3.0 ns before placement with +473.2 ps, the same on the mapped netlist and
+  after electrical repair, and no violating endpoint.
+- The worst path is a half-cycle path. It starts at the route queue of the host's
+  descriptor fetch (a client's ready) and runs through the return arbitration of the
+  DMA into the falling-edge read-address registers of the DMA read buffer, as in the
+  reduced top and in ``sfec_dma_read`` alone.
+- The −219.5 ps of the earlier tree at the read enables of the 90 path-memory tiles of
+  ``sfec_pscl``, and its +108.3 ps after repair in the lightest-row search of
+  ``sfec_polar_build``, are gone. That tree predated the HARQ blocker mask, the
+  planner's four-bit divisions, the search stage of ``sfec_polar_build``, the quartered
+  output buffer of ``sfec_ldctl``, the registered macro inputs of ``sfec_ldcore``, the
+  grouped path memory of ``sfec_pscl`` and the grouped RAMs, and mapped to 2,737,853
+  cells.
 
 The gate-level runs use a reduced top (``Lanes`` 32, ``PsclLanes`` 16,
 ``PsclMaxLog2N`` 8), synthesized by ``make synth SFEC_LANES=32 SFEC_PSCL_LANES=16
 SFEC_PSCL_LOG2N=8``. On the current tree it maps to 1,167,141 cells and 316 macros in
 234,566 um2, in 1 hour 47 minutes at a peak of 5.5 GB on two cores beside the
 full-size run. Its worst slack is +473.2 ps on the mapped netlist and after electrical
-repair, with no violating endpoint, on the half-cycle path into the read-address
-registers of the DMA read buffer. The paths out of the falling-edge registers have
+repair, with no violating endpoint, on the same half-cycle path as the full-size
+top. The paths out of the falling-edge registers have
 +1,202.7 ps. The earlier netlist of the gate-level runs, from the tree before the
 per-group read addresses of ``sfec_pscl``, had 1,142,158 cells.
 

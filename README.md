@@ -124,7 +124,8 @@ the output buffer (interface specification, Global registers).
 | Formal, host completion writes, FIFOs, planted fault M33 | proof | proved for traces of any length | `make formal-host_cpl`, `formal-fifo`, `formal-m33` |
 | Formal, descriptor fetch, DMA read order and progress, HARQ interlock | proof | bounded, 16, 14 and 12 cycles from reset, and through a ring's wrap (fetch, one two-entry ring, 20 cycles) and the reuse of a slot-order entry (DMA read at two slots) | `make formal-host_fetch`, `formal-dma_read`, `formal-harq` |
 | Synthesis of every unit alone at the slow corner before placement | 3.0 ns | met, lowest slack +177.8 ps (`sfec_ldcore`, 384 lanes), `sfec_pscl` +468.4 ps with 652,893 cells | `make synth SFEC_TOP=<unit>` |
-| Synthesis of `sfec_top`, 384 lanes, earlier tree, the same corner | 3.0 ns | met, +108.3 ps, 2,737,853 cells | `make synth` |
+| Synthesis of `sfec_top`, 384 lanes, the same corner | 3.0 ns | met, +473.2 ps on the mapped netlist and after electrical repair, 2,875,535 cells and 1,057 macros, 3 h 15 min of Yosys at 11.8 GB and 32 min of timing at 13.1 GB | `make synth` |
+| Synthesis of the reduced top of the gate-level runs (32 lanes, 16 processing elements per path, N up to 256), the same corner | 3.0 ns | met, +473.2 ps, 1,167,141 cells | `make synth SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` |
 | Layout of whole units, `sfec_host` and `sfec_tbcrc_enc` | every net routed, no router DRC, no negative slack at WC and BC | both clean | `make pnr SFEC_TOP=<unit>` |
 | Layout at reduced size, `sfec_ldcore` at 32 lanes | the same | global routing reached, not routed | `make pnr SFEC_TOP=sfec_ldcore SFEC_LANES=32` |
 | Layout in pieces, every other unit (`sfec_ldctl` at 32 lanes, `sfec_pscl` at 16 processing elements per path and N up to 256) | the same for every piece | `sfec_dma` complete (read and write engines clean, the read engine with +262 ps at WC after 21.7 GB of detailed routing) and `sfec_ldctl` complete (dispatch and engine controller clean). Also clean are two of five pieces of `sfec_ldrr` (align, read-out), the job control of `sfec_penc` and the lanes of one `sfec_pscl` path. No other piece has been laid out | `make pnr` with the variables of the design notes |
@@ -139,14 +140,13 @@ notes. `make bler` and `make bler-polar` run outside CI.
 
 ## Known issues
 
-- The full-size `sfec_top` was last synthesized from an earlier tree (changes since in
-  the design notes), so the current RTL has no full-size timing figure.
 - `make pnr` is not passed. Of the units laid out in pieces only `sfec_dma` and
   `sfec_ldctl` are complete, and four planned pieces are 2% to 9% over 40,000 cells.
   The 54,000-cell read engine of `sfec_dma` needed 21.7 GB, so such pieces run alone.
 - The half-cycle read address path of the grouped DMA read buffer has +114.6 ps before
   placement (`make synth SFEC_TOP=sfec_dma_read`), the least of any unit, and +262 ps
-  at WC after layout.
+  at WC after layout. It is also the worst path of the full-size top, with +473.2 ps
+  before placement.
 - The HARQ beat buffers and the accumulation store of rate recovery are built of the
   same groups, and none of them has been laid out. `make formal-harq` reads a plain
   stand-in for the grouped RAM. A run on the real RAMs with both clock edges proved the
@@ -154,10 +154,11 @@ notes. `make bler` and `make bler-polar` run outside CI.
 - The paths between the eight layout pieces of the reduced `sfec_pscl` are timed only in
   the synthesis of the whole reduced unit (+672.2 ps, `make synth SFEC_TOP=sfec_pscl
   SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8`), not after layout.
-- The gate-level netlist is from an earlier tree, before the per-group read addresses
-  of `sfec_pscl`, the build-size checks and the grouped RAMs, so `make gate-test` and
-  `make gate-reset` have not run on the current RTL. The full-size top has no
-  gate-level run.
+- The gate-level runs are from an earlier tree's netlist, before the per-group read
+  addresses of `sfec_pscl`, the build-size checks and the grouped RAMs. The reduced top
+  of the current tree is synthesized and timed, but `make gate-test` and `make
+  gate-reset` have not read it, because each needs about 11 GB beside the 11.8 GB of the
+  full-size synthesis. The full-size top has no gate-level run.
 - The gate case fails a harness given the wrong Z limit or list-decoder size only for
   some wrong sizes (not for 64 lanes or 8 lanes per path on the 32, 16 and 256 build),
   and it cannot run on a build with N up to 128, because its polar decodes have N of
