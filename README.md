@@ -131,7 +131,7 @@ the output buffer (interface specification, Global registers).
 | Layout in pieces, every other unit (`sfec_ldctl` at 32 lanes, `sfec_pscl` at 16 processing elements per path and N up to 256) | the same for every piece | `sfec_dma` complete (read and write engines clean, the read engine with +262 ps at WC after 21.7 GB of detailed routing) and `sfec_ldctl` complete (dispatch and engine controller clean). Also clean are two of five pieces of `sfec_ldrr` (align, read-out), the job control of `sfec_penc` and the lanes of one `sfec_pscl` path. No other piece has been laid out | `make pnr` with the variables of the design notes |
 | Test `gate` on the RTL at 32 lanes, 16 processing elements per path and N up to 256, with a Z = 72 decode and an N = 512 polar decode that such a build rejects | model's results | 7 jobs pass in 2,190 cycles | `make test-top-reduced` in `make ci` |
 | Gate-level, reduced top (32 lanes, reduced list decoder), netlist of an earlier tree, with the four-job gate case of that tree | test `gate` passes, every control output known from X | passes (1,685 cycles), passes | `make gate-test`, `make gate-reset` |
-| CI time on a clean clone, two cores (`taskset -c 0,1`), empty home folder, nothing else running on the 8-core machine | half an hour | 31 min 48 s, 176 passed and none failed, 55.0 processor-minutes of targets | `.ci/run` |
+| CI time on a clean clone, two cores (`taskset -c 0,1`), empty home folder, nothing else running on the 8-core machine | ten minutes (aim) | earlier tree, 176 targets: 31 min 48 s, 55.0 processor-minutes. This tree, 178 targets: stopped at 51 min with 68 passed and none failed, every target about 1.8 times slower than before for the same work (`make elab` 204 against 110 processor-seconds) | `.ci/run` |
 
 Every layout runs from the one `syn/config.mk` and `syn/constraint.sdc`. The
 synthesis and layout figures are detailed in the design notes (Synthesis and layout
@@ -173,9 +173,13 @@ notes. `make bler` and `make bler-polar` run outside CI.
   check the same properties in simulation.
 - That `sfec_harq` takes the pack data only with its valid is argued, not proved, in
   the M33 proof. M44 does not show at the ports and is caught by an assertion only.
-- CI took 31 min 48 s on two cores, 1 min 48 s over the half hour aimed at. The largest
-  single targets are `make formal-dma_read` (352 processor-seconds, since its proof steps
-  both clock edges), planted fault M55 (275, a throughput run) and `make elab` (110).
+- CI is over the ten minutes the requirements aim at. On the earlier tree it took 31 min
+  48 s on two cores. The run on this tree was stopped after 51 minutes with 68 of 178
+  targets passed and none failed, on a machine that took about 1.8 times the processor
+  time of the earlier run for the same targets (`make elab`, planted fault M55), so this
+  tree has no full CI time of its own. The reduced top adds about 400 processor-seconds
+  of build. The largest single targets are planted faults M35, M36 and M55 (about 480
+  processor-seconds each on this machine), `make formal-dma_read` and `make elab`.
 - The BG2 R = 0.9 gap meets the 0.25 dB target on the point estimate only, because the
   target lies within one standard deviation.
 - A combining job on another region, rung before a job that sets the HARQ sticky flag
