@@ -32,12 +32,14 @@ gate-rtl: $(call toptb_sized,$(GATE_RTL_SIZES))
 # kept module of GATE_BLOCK_CELLS cells or more is verilated on its own (--hierarchical).
 # Escaped names are made plain first, because Verilator's wrappers for those blocks print port
 # names unescaped, and every module gets its own file, so that each block reads only its own
-# subtree through -y.
+# subtree through -y. Verilator hashes a module name of about 150 characters or more and then
+# looks for a file of the hashed name, so longer names are cut and given a hash of their own.
 GATE_LIBERTY  = $(addprefix $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_,AO_RVT_TT_nldm_211120.lib.gz \
                 INVBUF_RVT_TT_nldm_220122.lib.gz OA_RVT_TT_nldm_211120.lib.gz SIMPLE_RVT_TT_nldm_211120.lib.gz \
                 SEQ_RVT_TT_nldm_220123.lib)
 GATE_SPLIT   := $(GATE_DIR)/netlist
 GATE_BLOCK_CELLS ?= 5000
+GATE_NAME_LENGTH := 96
 GATE_OPT     ?= -O0
 
 $(GATE_DIR)/cells.v:
@@ -47,7 +49,8 @@ $(GATE_DIR)/cells.v:
 $(GATE_SPLIT)/sfec_top.v: $(GATE_NETLIST)
 	rm -rf $(GATE_SPLIT)
 	@mkdir -p $(GATE_SPLIT)
-	perl -pe 's/\\(\S+)/my $$n = $$1; $$n =~ s{([^A-Za-z0-9_])}{sprintf("_%02x_", ord($$1))}ge; $$n/ge' $< | \
+	perl -MDigest::MD5=md5_hex -pe 's/\\(\S+)/my $$n = $$1; $$n =~ s{([^A-Za-z0-9_])}{sprintf("_%02x_", ord($$1))}ge; $$n/ge;' \
+	  -e 's/\b([A-Za-z_]\w{$(GATE_NAME_LENGTH),})/substr($$1, 0, 60) . "_h" . substr(md5_hex($$1), 0, 10)/ge' $< | \
 	  awk '/^module /{name = $$2; sub(/\(.*/, "", name); file = "$(GATE_SPLIT)/" name ".v"} \
 	       file {print > file} /^endmodule/ {close(file); file = ""}'
 	test -f $@
