@@ -2,7 +2,7 @@
 TOPTB_DIR  := $(BUILD)/toptb
 TOPTB_BIN  := $(TOPTB_DIR)/obj/Vsfec_top
 TOPTB_SRCS := $(wildcard dv/tb/*.cpp)
-TOPTB_DEPS := $(TOPTB_SRCS) $(wildcard dv/tb/*.h) include/sfec_regs.h
+TOPTB_DEPS := $(TOPTB_SRCS) $(wildcard dv/tb/*.h) dv/tb/top.vlt include/sfec_regs.h
 TOPTB_FLAGS ?=
 
 # Each test runs with its own fixed seed, used for the harness and for the random flop state.
@@ -52,7 +52,7 @@ $(TOPTB_BIN): $(SIM_FILES) $(TOPTB_DEPS) $(SFEC_MODEL_LIB)
 	$(VERILATOR) $(SIM_COVERAGE) $(TOPTB_FLAGS) --cc --exe --build -j 4 --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
 	  --top-module $(TOP) -Mdir $(TOPTB_DIR)/obj -o Vsfec_top \
 	  $(VERILATOR_OPT) -CFLAGS "-std=c++17 -I$(abspath dv/tb) -I$(SFEC_MODEL_INC) -I$(abspath include)" \
-	  rtl/lint.vlt $(SIM_FILES) $(COVERAGE_SOURCES) $(abspath $(TOPTB_SRCS)) $(SFEC_MODEL_LIB) > $(TOPTB_DIR)/build.log 2>&1 \
+	  rtl/lint.vlt dv/tb/top.vlt $(SIM_FILES) $(COVERAGE_SOURCES) $(abspath $(TOPTB_SRCS)) $(SFEC_MODEL_LIB) > $(TOPTB_DIR)/build.log 2>&1 \
 	  || (tail -40 $(TOPTB_DIR)/build.log; false)
 endif
 
