@@ -1376,8 +1376,8 @@ SFEC_PSCL_LOG2N=8``. On the current tree it maps to 1,167,141 cells and 316 macr
 full-size run. Its worst slack is +473.2 ps on the mapped netlist and after electrical
 repair, with no violating endpoint, on the same half-cycle path as the full-size
 top. The paths out of the falling-edge registers have
-+1,202.7 ps. The earlier netlist of the gate-level runs, from the tree before the
-per-group read addresses of ``sfec_pscl``, had 1,142,158 cells.
++1,202.7 ps. Both gate-level runs read this netlist and pass (verification notes,
+Gate-level tests).
 
 Flow settings
 ~~~~~~~~~~~~~
@@ -1691,6 +1691,22 @@ The layouts so far, from ``make pnr-report`` over their build folders:
      - 0
      - 1 h 34 min, 21.7 GB
      - ``make pnr SFEC_TOP=sfec_dma_read``
+   * - ``sfec_ldrr_transpose``
+     - 26,672, 3,377 um2
+     - every net routed, clean
+     - +1,421 / +59 ps
+     - +1,745 / +4 ps
+     - 0
+     - 1 h 32 min, 8.5 GB
+     - ``make pnr SFEC_TOP=sfec_ldrr_transpose``
+   * - ``sfec_pscl_sort`` (the sorter of ``sfec_pscl``)
+     - 11,974, 1,391 um2
+     - every net routed, clean
+     - +436 / +63 ps
+     - +1,282 / +5 ps
+     - 0
+     - 1 h 4 min, 4.2 GB
+     - ``make pnr SFEC_TOP=sfec_pscl_sort``
    * - ``sfec_ldcore``, 32 lanes
      - 49,272 and 30 macros, 14,052 um2
      - global routing, earlier tree
@@ -1702,7 +1718,7 @@ The layouts so far, from ``make pnr-report`` over their build folders:
 
 The clean layouts ran from ``syn/config.mk`` and ``syn/constraint.sdc`` of the current
 tree, ``sfec_host``, ``sfec_tbcrc_enc`` and ``sfec_ldctl_engine`` with
-``SFEC_CORES=4``, and the others with four or two threads beside another layout or a
+``SFEC_CORES=4``, and the others with two to four threads beside another layout or a
 gate-level build. Their RTL is that of the current tree, with two differences that
 leave the logic unchanged. The DMA arbiter inside ``sfec_dma_write`` has since been
 rewritten to the same grant function, checked over every request pattern, and the

@@ -44,7 +44,11 @@ Running the tests
   not build (``test-harq``, ``test-dma``, ``test-tbcrc``, ``test-common``,
   ``test-host``) start ahead of their planted faults for that reason. The top's
   Verilator flags for CI and for the copies are set once, as ``CI_TOPTB_FLAGS`` in the
-  Makefile, and the planted-fault targets pass them to ``run.py``. CI also hands every
+  Makefile, and the planted-fault targets pass them to ``run.py``. The top harness
+  keeps the busy flags of ``sfec_ldctl`` public (``dv/tb/top.vlt``), because M55
+  leaves them unread, and without them Verilator dropped the signal from the root
+  class, whose header every file of the top includes. M55 then recompiled all 152
+  files. With the flags public, one of its 152 files differs from the clean top's. CI also hands every
   make run the interpreter's own path as ``PYTHON``, because a version manager's
   ``python3`` wrapper doubled the time each make run spends reading the Makefiles.
 - A single test runs as ``make test-<name>``. Each builds in its own folder under
@@ -1513,16 +1517,15 @@ compiles them. ``GATE_JOBS`` sets the compile jobs and ``GATE_OPT`` (``-O0``) th
 C++ optimization, because the test runs about 2,000 cycles. Icarus needs about 11 kB
 of memory per cell.
 
-The gate-level runs so far read a reduced top synthesized with ``make synth
-SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8`` to 1,142,158 cells and 316 macros,
-of which 14 kept modules hold 20,000 cells or more. Its tree is this release's RTL
-before the path memory of ``sfec_pscl`` got a read-address register per group, before
-the build-size checks and before the grouped RAMs. The current tree synthesizes to
-1,167,141 cells (design notes, Top-level synthesis), and neither run has read that
-netlist yet. The first pass of ``gate-test``
-took 3 minutes 12 seconds at 10.9 GB, the blocks and the top 31 minutes at up to
-2.2 GB (``sfec_pscl_llr``), and the compile 26 minutes with two jobs. The runs
-so far:
+Both runs read the reduced top of this tree, synthesized with ``make synth
+SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8`` to 1,167,141 cells and 316 macros
+(design notes, Top-level synthesis), with 70 kept modules of 5,000 cells or more. The
+netlist's longest module names, those of the RAM groups of the rate-recovery store,
+have 153 characters. Verilator hashes such a name and then looks for a file of the
+hashed name, so ``gate-test`` cuts every name of 96 characters or more to 60 and a
+hash of its own before it splits the netlist. The first pass of ``gate-test`` took
+under 5 minutes at 11.0 GB, the blocks and the top 45 minutes at up to 2.2 GB, and
+the compile 23 minutes with two jobs, beside two layouts.
 
 .. list-table::
    :header-rows: 1
@@ -1537,14 +1540,18 @@ so far:
        Told the shipped sizes, the harness fails on the N = 512 job's completion
    * - ``make test-top-gate`` (384 lanes, N up to 1,024)
      - passes, the seven jobs complete in 2,425 cycles
-   * - ``make gate-reset`` on the reduced netlist
-     - passes, every control output known in the 16 reset cycles and after them,
-       the ID register read back after 86 cycles, 7 minutes 43 seconds at a peak of
-       11.8 GB
-   * - ``make gate-test`` on the reduced netlist
-     - passes with the first four jobs of the case, before the other three were added,
-       in 1,685 cycles as on the RTL, every record, payload and coded bit equal to the
-       model's, 1 hour 1 minute in all at a peak of 11.1 GB
+   * - ``make gate-reset SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8`` on the
+       reduced netlist
+     - passes, every control output known in the 16 reset cycles and after them, the
+       ID register read back after 86 cycles, 5 minutes 53 seconds at a peak of 11.5 GB
+   * - ``make gate-test SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8`` on the
+       reduced netlist
+     - passes, the seven jobs complete in 2,190 cycles as on the RTL, with the same
+       statuses, and every record, payload and coded bit equals the model's. 1 hour
+       13 minutes in all at a peak of 11.0 GB
+
+The full-size top has no gate-level run. At 11 kB a cell its 2,875,535 cells would
+need about 32 GB in Icarus, more than this machine's 23 GB.
 
 What is not verified
 --------------------

@@ -118,7 +118,7 @@ the output buffer (interface specification, Global registers).
 | LDPC encode, BG1 Z = 384, rate near 1/3 and near 0.9, doorbell to completion | | 1,222 and 618 cycles for one block, 627 and 292 per block in a four-block TB | `make test-top-enc-cycles` |
 | Polar encode, DCI AL 1 and AL 16, doorbell to completion | | 93 and 96 cycles for one job, 72 and 73 per job back to back | `make test-top-enc-cycles` |
 | Line coverage of the design over every test | 90% | 95.4% (2,967 of 3,109 points), lowest unit common 83.7% | `make coverage-check` in `make ci` |
-| Branch coverage over the same tests | 90% | 98.5% (2,114 of 2,146), lowest unit common 95.7% | `make coverage-check` in `make ci` |
+| Branch coverage over the same tests | 90% | 98.6% (2,115 of 2,146), lowest unit common 95.7% | `make coverage-check` in `make ci` |
 | Cover points of the test plan reached | all | 33 of 33 | `make coverage-check` in `make ci` |
 | Planted faults, M01 to M55 (M55 placed by hand on the busy counters) | caught, or proved equivalent, at most two waived | every row caught except M05, M06, M32 and M38 (proved equivalent by eqy), M33 (proved unobservable) and M18 and M30 (waived) | `make mutant-<id>` in `make ci` |
 | Formal, host completion writes, FIFOs, planted fault M33 | proof | proved for traces of any length | `make formal-host_cpl`, `formal-fifo`, `formal-m33` |
@@ -130,8 +130,8 @@ the output buffer (interface specification, Global registers).
 | Layout at reduced size, `sfec_ldcore` at 32 lanes | the same | global routing reached, not routed | `make pnr SFEC_TOP=sfec_ldcore SFEC_LANES=32` |
 | Layout in pieces, every other unit (`sfec_ldctl` at 32 lanes, `sfec_pscl` at 16 processing elements per path and N up to 256) | the same for every piece | `sfec_dma` complete (read and write engines clean, the read engine with +262 ps at WC after 21.7 GB of detailed routing) and `sfec_ldctl` complete (dispatch and engine controller clean). Also clean are two of five pieces of `sfec_ldrr` (align, read-out), the job control of `sfec_penc` and the lanes of one `sfec_pscl` path. No other piece has been laid out | `make pnr` with the variables of the design notes |
 | Test `gate` on the RTL at 32 lanes, 16 processing elements per path and N up to 256, with a Z = 72 decode and an N = 512 polar decode that such a build rejects | model's results | 7 jobs pass in 2,190 cycles | `make test-top-reduced` in `make ci` |
-| Gate-level, reduced top (32 lanes, reduced list decoder), netlist of an earlier tree, with the four-job gate case of that tree | test `gate` passes, every control output known from X | passes (1,685 cycles), passes | `make gate-test`, `make gate-reset` |
-| CI time on a clean clone, two cores (`taskset -c 0,1`), empty home folder, nothing else running on the 8-core machine | ten minutes (aim) | earlier tree, 176 targets: 31 min 48 s, 55.0 processor-minutes. This tree, 178 targets: stopped at 51 min with 68 passed and none failed, every target about 1.8 times slower than before for the same work (`make elab` 204 against 110 processor-seconds) | `.ci/run` |
+| Gate-level, reduced top of this tree (32 lanes, 16 processing elements per path, N up to 256), the seven-job case | test `gate` passes, every control output known from X | passes (7 jobs in 2,190 cycles, as on the RTL), passes (ID read back after 86 cycles) | `make gate-test`, `make gate-reset` with the sizes of the synthesis |
+| CI time on a clean clone, two cores (`taskset -c 0,1`), empty home folder, nothing else running on the 8-core machine | half an hour (aim) | 61 min 54 s, 178 of 178 targets passed, 123 processor-minutes (97.7 in the targets, the rest in the shared builds) | `.ci/run` |
 
 Every layout runs from the one `syn/config.mk` and `syn/constraint.sdc`. The
 synthesis and layout figures are detailed in the design notes (Synthesis and layout
@@ -154,11 +154,8 @@ notes. `make bler` and `make bler-polar` run outside CI.
 - The paths between the eight layout pieces of the reduced `sfec_pscl` are timed only in
   the synthesis of the whole reduced unit (+672.2 ps, `make synth SFEC_TOP=sfec_pscl
   SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8`), not after layout.
-- The gate-level runs are from an earlier tree's netlist, before the per-group read
-  addresses of `sfec_pscl`, the build-size checks and the grouped RAMs. The reduced top
-  of the current tree is synthesized and timed, but `make gate-test` and `make
-  gate-reset` have not read it, because each needs about 11 GB beside the 11.8 GB of the
-  full-size synthesis. The full-size top has no gate-level run.
+- The full-size top has no gate-level run, because its netlist would need about 32 GB
+  in Icarus. The gate-level runs read the reduced top of the same tree.
 - The gate case fails a harness given the wrong Z limit or list-decoder size only for
   some wrong sizes (not for 64 lanes or 8 lanes per path on the 32, 16 and 256 build),
   and it cannot run on a build with N up to 128, because its polar decodes have N of
@@ -173,13 +170,12 @@ notes. `make bler` and `make bler-polar` run outside CI.
   check the same properties in simulation.
 - That `sfec_harq` takes the pack data only with its valid is argued, not proved, in
   the M33 proof. M44 does not show at the ports and is caught by an assertion only.
-- CI is over the ten minutes the requirements aim at. On the earlier tree it took 31 min
-  48 s on two cores. The run on this tree was stopped after 51 minutes with 68 of 178
-  targets passed and none failed, on a machine that took about 1.8 times the processor
-  time of the earlier run for the same targets (`make elab`, planted fault M55), so this
-  tree has no full CI time of its own. The reduced top adds about 400 processor-seconds
-  of build. The largest single targets are planted faults M35, M36 and M55 (about 480
-  processor-seconds each on this machine), `make formal-dma_read` and `make elab`.
+- CI is over the half hour that the requirements aim at: 61 min 54 s on two cores. The
+  largest items are `make formal-dma_read` (about 580 processor-seconds, most of it
+  in its four-slot BMC and covers), planted fault M55 (492, of which about 290 went to
+  recompiling the whole top), the build of the full top (about 490) and `make
+  elab` (203). The run was measured before the top harness kept the busy flags public,
+  which leaves M55 one file to recompile, and that change has not been timed in CI.
 - The BG2 R = 0.9 gap meets the 0.25 dB target on the point estimate only, because the
   target lies within one standard deviation.
 - A combining job on another region, rung before a job that sets the HARQ sticky flag
