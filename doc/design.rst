@@ -1707,6 +1707,22 @@ The layouts so far, from ``make pnr-report`` over their build folders:
      - 0
      - 1 h 4 min, 4.2 GB
      - ``make pnr SFEC_TOP=sfec_pscl_sort``
+   * - ``sfec_ldenc_load``
+     - 16,033, 1,854 um2
+     - every net routed, clean
+     - +725 / +58 ps
+     - +1,030 / +3 ps
+     - 0
+     - 1 h 15 min, 5.5 GB
+     - ``make pnr SFEC_TOP=sfec_ldenc_load``
+   * - ``sfec_pscl_order`` at 16 lanes
+     - 15,552, 1,885 um2
+     - every net routed, clean
+     - +444 / +58 ps
+     - +1,772 / +3 ps
+     - 0
+     - 45 min, 4.8 GB
+     - ``make pnr SFEC_TOP=sfec_pscl_order SFEC_PARAMETERS="Lanes 16"``
    * - ``sfec_ldcore``, 32 lanes
      - 49,272 and 30 macros, 14,052 um2
      - global routing, earlier tree
@@ -1719,7 +1735,11 @@ The layouts so far, from ``make pnr-report`` over their build folders:
 The clean layouts ran from ``syn/config.mk`` and ``syn/constraint.sdc`` of the current
 tree, ``sfec_host``, ``sfec_tbcrc_enc`` and ``sfec_ldctl_engine`` with
 ``SFEC_CORES=4``, and the others with two to four threads beside another layout or a
-gate-level build. Their RTL is that of the current tree, with two differences that
+gate-level build (``sfec_ldenc_load`` and ``sfec_pscl_order`` side by side, three
+threads each). The first layout of ``sfec_ldrr_store``, with three threads beside two
+layouts and a gate-level build, was stopped for memory at 11.8 GB in detailed routing;
+its second, with ``SFEC_CORES=2``, was lost when the machine stopped in detailed
+routing at 13.8 GB, and it has no third yet. Their RTL is that of the current tree, with two differences that
 leave the logic unchanged. The DMA arbiter inside ``sfec_dma_write`` has since been
 rewritten to the same grant function, checked over every request pattern, and the
 FIFO wrapper inside ``sfec_tbcrc_enc`` has gained parameters whose defaults build
