@@ -49,6 +49,37 @@ codes. ``sfec_tables_pkg`` holds the constant tables of TS 38.212 (lifting sizes
 sets, RV start points, the sparse base graphs with the shifts of all eight sets, and
 the polar tables). It is generated from py3gpp's data by ``rtl/pkg/gen_tables.py``.
 
+Targets
+-------
+
+The block is built to the targets below. The README gives the measured results.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Target
+   * - Decoded information bits of both LDPC engines together, 200 back-to-back BG1
+       blocks with Z = 384, five rows, Qm = 4, 8 iterations with early termination
+       off, first transmissions with HARQ write-back, 200-cycle read latency
+     - at least 4.0 Gb/s
+   * - Busy cycles of each engine in the same run
+     - at least 85%
+   * - ``sfec_pscl``, N = 1,024, L = 8, UCI A = 300, E = 1,000
+     - at most 4,096 cycles
+   * - BLER 1e-2 of the bit-exact model on AWGN against py3gpp's floating-point
+       decoders at equal iterations or list size, BG1 and BG2 at rates near 1/3, 1/2
+       and 0.9, UCI with A of 12, 19 and 300
+     - within 0.25 dB
+   * - Clock at the slow corner
+     - 3.0 ns (333 MHz)
+   * - Line and branch coverage of the RTL over every test
+     - at least 90% each
+   * - Planted faults
+     - every one caught or proved equivalent, at most two waived
+   * - CI on two cores
+     - half an hour, as an aim
+
 Flow of a decode job
 --------------------
 

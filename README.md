@@ -91,9 +91,9 @@ targets, run by hand:
 
 ## Measured results
 
-Targets are the customer's. Engine busy counts the cycles in which an engine decodes
-or reads out a block, without the cycles in which a decoded block waits for room in
-the output buffer (interface specification, Global registers).
+Targets are those of the design specification (Targets). Engine busy counts the cycles
+in which an engine decodes or reads out a block, without the cycles in which a decoded
+block waits for room in the output buffer (interface specification, Global registers).
 
 | Measure | Target | Measured | Run |
 | --- | --- | --- | --- |
