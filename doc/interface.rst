@@ -330,6 +330,12 @@ fetch burst reads up to 16 contiguous descriptors and never wraps the ring. The
 order in which different rings' jobs run is free, and each ring's completions are
 in its own index order.
 
+A write to any register of a ring holds off that ring's next burst for two cycles,
+so that the burst sees the new value. Writes to one ring every second cycle, the
+fastest the register port takes them, hold off that ring until they stop. They do
+not hold off the other rings, because a turn ends when its ring cannot fetch within
+four cycles of its previous burst.
+
 Descriptors
 -----------
 

@@ -31,6 +31,7 @@ module sfec_host_fetch
   localparam int unsigned PageBeatWidth = $clog2(PageBeats);
   localparam burst_t BurstMax = burst_t'(MaxBurstBeats);
   localparam logic [1:0] HoldCycles = 2'd2;
+  localparam logic [2:0] TurnWaitCycles = 3'd4;  // one hold after a burst and one after a write
 
   typedef logic [CreditWidth-1:0] credit_t;
 
@@ -134,6 +135,7 @@ module sfec_host_fetch
   logic                   turn_active_q;
   ring_t                  turn_ring_q;
   weight_t                turn_left_q;
+  logic    [         2:0] turn_wait_q;  // cycles the turn may still wait for its ring
   logic                   turn_go_on;
   logic                   turn_hold;
   ring_t                  next_ring;
@@ -152,8 +154,9 @@ module sfec_host_fetch
 
   // The turn waits while its ring's limits catch up with its last burst
   assign turn_go_on = turn_active_q && ring_ready[turn_ring_q];
+  // Writes to its ring every second cycle keep hold_q above zero, so the wait is capped
   assign turn_hold = turn_active_q && !ring_ready[turn_ring_q] && (hold_q[turn_ring_q] != '0)
-      && ring_enable[turn_ring_q] && !ring_halted[turn_ring_q];
+      && (turn_wait_q != '0) && ring_enable[turn_ring_q] && !ring_halted[turn_ring_q];
   assign next_ring = round_robin(ring_ready, turn_ring_q);
 
   always_comb begin
@@ -177,12 +180,19 @@ module sfec_host_fetch
       turn_active_q <= 1'b0;
       turn_ring_q   <= '0;
       turn_left_q   <= '0;
+      turn_wait_q   <= '0;
     end else if (issue) begin
       turn_active_q <= (burst_t'(quota) != burst);
       turn_ring_q   <= grant;
       turn_left_q   <= quota - weight_t'(burst);
-    end else if (!turn_go_on && !turn_hold) begin
-      turn_active_q <= 1'b0;
+      turn_wait_q   <= TurnWaitCycles;
+    end else begin
+      if (!turn_go_on && !turn_hold) begin
+        turn_active_q <= 1'b0;
+      end
+      if (turn_wait_q != '0) begin
+        turn_wait_q <= turn_wait_q - 1'b1;
+      end
     end
   end
 
