@@ -624,10 +624,11 @@ order) of ``sfec_chk_ring_order``.
    * - ``sfec_host_chk``
      - register port quiet in reset, one response per request with OKAY or SLVERR and
        zero data on SLVERR, fetches only from enabled rings that are not halted, within
-       ``DESC_PROD``, the completion-slot rule and the ring end, queue credits in
-       balance, descriptors delivered in order, completions in order, ``CPL_PROD`` only
-       after the record's B response and never past ``DESC_CONS``, the interrupt
-       following its condition, one-beat completion writes inside their ring
+       ``DESC_PROD``, the completion-slot rule and the ring end, every eligible ring
+       fetched within its bound, queue credits in balance, descriptors delivered in
+       order, completions in order, ``CPL_PROD`` only after the record's B response
+       and never past ``DESC_CONS``, the interrupt following its condition, one-beat
+       completion writes inside their ring
    * - ``sfec_dma_chk``
      - nothing offered in reset, ``RREADY`` and ``BREADY`` high, legal AR and AW, R
        beats and RLAST matching an outstanding AR of the ID, W after its AW with WLAST
@@ -700,6 +701,9 @@ the run. A failed assertion or the testbench's cycle watchdog is a kill.
   CI runs one such target for every row of the table and relies on its own run of the
   same test on the clean tree. The copies build with coverage when the caller does
   (``--make-args COVERAGE=1`` of ``run.py``), so that they share CI's compiler cache.
+- A row whose test is a formal job is caught only by a failed assertion of a task
+  that does not expect to fail. An error or a time-out of any task of the job gives
+  no verdict.
 - Every copy links the reference-model library of the main build instead of
   building its own.
 - A row whose waiver rests on eqy is proved first, against the unmodified tree. Once
@@ -830,6 +834,16 @@ Engine busy under write stalls). Without coverage and with the compiler cache
 filled, ``make mutant-M55`` took 147 seconds on three cores, and the clean run of
 ``make test-top-throughput-stall`` 39.
 
+M56 was placed by hand for the same reason, to show that the progress property of
+``formal-host_fetch`` can fail. The round-robin pick of ``sfec_host_fetch`` starts
+from ring 0 instead of the ring of the last turn, which is a fixed priority that
+serves ring 0 only when no other ring is ready. The progress task fails on it in
+cycle 9 and the four-ring BMC in cycle 11, both on ring 0's bound. With the progress
+assertion and its covers removed, the four tasks of the job pass on the copy, so no
+other property sees the fault. ``test-host`` also catches it, through
+``a_fetch_progress`` of ``sfec_host_chk``. ``make mutant-M56`` took 26
+processor-seconds.
+
 Formal proofs
 -------------
 
@@ -883,11 +897,13 @@ bounded proof (BMC) covers only traces of its depth from reset.
        line, weights of 0 to 3, enables, halts and register writes at random,
        software posting up to CPL_CONS plus the ring size, and a memory that answers
        bursts in order with SLVERR on chosen addresses. Again with ring 0 alone at 2
-       entries (``SIZE_LOG2`` of 1) and queues and route FIFO of 2 entries.
+       entries (``SIZE_LOG2`` of 1) and queues and route FIFO of 2 entries, and for
+       progress alone with rings 0 to 2 at the sizes of the first.
      - Every descriptor delivered to a pipeline is the next of its ring and carries its
        index and the data of its own slot, or zero with the fetch-error flag when its
        beat failed. DESC_CONS never passes DESC_PROD or the slot of an unconsumed
-       completion. Every fetch burst lies within the slots of one ring.
+       completion. Every fetch burst lies within the slots of one ring. An eligible
+       ring is served within a bound of cycles in which the fetch could issue.
      - bounded, 16 cycles from reset (BMC). Within the bound the covers reach a failed
        fetch delivered as the second descriptor of every ring and a two-beat burst
        ending at a 4 KB line. A ring's fifth descriptor is not reached. The 2-entry
@@ -899,15 +915,41 @@ bounded proof (BMC) covers only traces of its depth from reset.
        fail both BMCs in cycle 15 on the burst property. Without that property the
        first copy fails only the wrap BMC, in cycle 19, and the second needs 23
        cycles. A copy whose burst limit at the ring end is one short stalls on the
-       ring's last slot, so the reach task fails on it, and both BMCs pass because no
-       property asks for progress. The wrap of the 16-bit indices is outside every
-       bound, because their width is a package constant and not a parameter of the
-       unit (``test-host`` covers it). With all four rings at 2 entries, each step
-       from cycle 16 on took twice as long as the one before. The burst property and
-       the two wrap tasks add about 50 processor-seconds, and ``make
-       formal-host_fetch`` took 78 on a loaded machine, against 25 before. PDR ran 25
-       minutes, 30 minutes with queues of two entries, and 15 minutes with queues and
-       route FIFO of two entries and rings of two and four entries, without a result.
+       ring's last slot, so the reach task fails on it, and the progress property
+       fails in cycle 9 of the wrap BMC and cycle 12 of the four-ring BMC. The wrap of
+       the 16-bit indices is outside every bound, because their width is a package
+       constant and not a parameter of the unit (``test-host`` covers it). With all
+       four rings at 2 entries, each step from cycle 16 on took twice as long as the
+       one before. PDR ran 25 minutes, 30 minutes with queues of two entries, and 15
+       minutes with queues and route FIFO of two entries and rings of two and four
+       entries, without a result.
+
+       A ring is eligible while it is enabled and not halted, has descriptors posted
+       past DESC_CONS, obeys the completion-slot rule and has queue room. We count the
+       cycles in which it is eligible and the fetch could issue (no request waiting
+       and room in the route FIFO) but serves another ring or none. The count
+       restarts at each burst of the ring and each write to its registers, and stays
+       at or below 2 + Σ(4q − 3) over the other rings, where q is a ring's weight (1
+       for weight 0). Each other ring can take one turn first, each burst of which
+       costs its issue cycle and up to three cycles of waiting, and the ring's own
+       limits lag a change by two cycles. The four-ring BMC checks the bound for 16
+       cycles, the wrap BMC for 20, and the progress task, which keeps only this
+       assertion, for 26 cycles with three rings. The cover task shows every ring
+       served at exactly its bound by cycle 14. Covers added to a copy of the wrapper
+       show a ring served at its bound of 11 beside one ring of weight 3 in cycle 16,
+       and of 16 beside rings of weights 2 and 3 in cycle 23, but not at 20 (both of
+       weight 3) within 26 cycles. With four rings no count above 11 is reached
+       within 16 cycles, so the larger weights of four rings are outside every bound
+       here. The count leaves out memory latency and back-pressure, which the fetch
+       does not control, and a ring whose own registers are written every second
+       cycle (interface specification, Arbitration). ``a_fetch_progress`` in
+       ``sfec_host_chk`` checks the same bound in every test that builds the host.
+       Before the turn's wait was capped, the four-ring BMC failed in cycle 13. So did
+       a two-ring BMC of a copy that allows at most one register write every second
+       cycle, as ``sfec_host_regs`` does. Ring 1 kept its turn with quota left while
+       writes to its registers held its ``hold_q`` at 2 and 1, and ring 0 waited past
+       its bound of 7. ``make formal-host_fetch`` took 82 processor-seconds, against
+       38 without the progress property and task, run one after the other.
    * - ``formal-dma_read``
      - ``sfec_dma_read`` with two clients and four slots, and again with two slots
        and no floor for the second client, so that the first can hold both. The

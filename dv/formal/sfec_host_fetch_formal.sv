@@ -1,4 +1,4 @@
-// Ring order, loss and duplication of fetched descriptors, against a memory whose beats carry their own address.
+// Ring order, loss, duplication and progress of fetched descriptors, against a memory whose beats carry their own address.
 module sfec_host_fetch_formal
   import sfec_pkg::*;
   import sfec_host_pkg::*;
@@ -238,6 +238,66 @@ module sfec_host_fetch_formal
         wrap_delivered : assert (!(desc_valid[ring] && delivered_q[ring] == size[ring]));
       end
     end
+`endif
+  end
+
+  // PROGRESS
+  // An eligible ring waits at most progress_bound cycles in which the fetch could issue a
+  // burst. Every other ring may take one turn first, each burst of which costs its issue
+  // cycle and up to three cycles of waiting for its ring, and the ring's own limits take
+  // two cycles to catch up. The count starts again at every burst of the ring and every
+  // write to its registers, because such a write holds off the ring for two cycles.
+  typedef logic [7:0] wait_t;
+
+  function automatic wait_t turn_cycles(weight_t weight);
+    wait_t quota;
+    quota = (weight == '0) ? wait_t'(1) : wait_t'(weight);
+    return 4 * quota - 3;
+  endfunction
+
+  logic                 could_issue;
+  logic  [NumRings-1:0] eligible;
+  wait_t [NumRings-1:0] waited_q;
+  wait_t [NumRings-1:0] progress_bound;
+
+  assign could_issue = !fetch_rd.req_valid && u_dut.route_in_ready;
+
+  for (genvar ring = 0; ring < NumRings; ring++) begin : g_progress
+    logic served;
+
+    assign eligible[ring] = ring_enable[ring] && !ring_halted[ring]
+        && (desc_prod[ring] != desc_cons[ring]) && ((desc_cons[ring] - cpl_cons[ring]) < size[ring])
+        && (u_dut.credit_q[ring] != '0);
+    assign served = u_dut.issue && (u_dut.grant == ring_t'(ring));
+
+    always_comb begin
+      progress_bound[ring] = wait_t'(2);
+      for (int unsigned other = 0; other < NumRings; other++) begin
+        if (other != ring && RingsUsed[other]) begin
+          progress_bound[ring] += turn_cycles(ring_weight[other]);
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !eligible[ring] || served || ring_write[ring]) begin
+        waited_q[ring] <= '0;
+      end else if (could_issue) begin
+        waited_q[ring] <= waited_q[ring] + 1'b1;
+      end
+    end
+
+`ifdef FORMAL
+    always_comb begin
+      if (rst_n && !start) begin
+        ring_progress : assert (waited_q[ring] <= progress_bound[ring]);
+        bound_met : cover (waited_q[ring] == progress_bound[ring] && served);
+      end
+    end
+`else
+    a_ring_progress :
+    assert property (@(posedge clk) disable iff (!rst_n) waited_q[ring] <= progress_bound[ring])
+    else $error("ring %0d waited past its bound for a fetch", ring);
 `endif
   end
 

@@ -83,7 +83,21 @@ def run_make(copy, target, limit):
     return run(copy, ["make", "--no-print-directory", *args.make_args, target], limit, f"{target}.log")
 
 
+def formal_catch(copy, test):
+    """Return the failed assertion of a formal job, or None after a pass, an error or a time-out."""
+    log = copy / "build" / "formal" / f"{test.removeprefix('formal-')}.log"
+    text = log.read_text() if log.is_file() else ""
+    if re.search(r"DONE \((ERROR|TIMEOUT|UNKNOWN)", text):
+        return None
+    # A task that expects to fail ends with rc=0, so its assertion is not a catch
+    failed = set(re.findall(r"\[([^]]+)\] DONE \(FAIL, rc=2\)", text))
+    return next((line for task, line in re.findall(r"\[([^]]+)\] summary: +(failed assertion .*)", text)
+                 if task in failed), None)
+
+
 def build_failed(copy, test):
+    if test.startswith("formal-"):
+        return formal_catch(copy, test) is None
     logs = (copy / "build" / test.removeprefix("test-")).glob("**/build.log")
     return any("%Error" in log.read_text() or ": error:" in log.read_text() for log in logs)
 
@@ -202,6 +216,8 @@ def run_mutant(row):
         verdict, note = "survived", waivers.get(ident, ("", ""))[1]
     elif build_failed(copy, test):
         verdict, note = "no-build", ""
+    elif test.startswith("formal-"):
+        verdict, note = "killed", formal_catch(copy, test)[:200]
     else:
         log = (copy / f"{test}.log").read_text().splitlines() or [""]
         # The harness's own notes may name injected errors, so a failure line is looked for first

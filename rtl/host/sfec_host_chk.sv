@@ -37,6 +37,7 @@ module sfec_host_chk
     input ring_t                                                     route_ring,
     input logic        [     NumRings-1:0][$clog2(QueueDepth+1)-1:0] credit,
     input logic        [     NumRings-1:0][$clog2(QueueDepth+1)-1:0] queue_count,
+    input logic                                                      could_issue,
     // PIPELINE DESCRIPTORS AND COMPLETIONS
     input logic        [     NumRings-1:0]                           desc_valid,
     input logic        [     NumRings-1:0]                           desc_ready,
@@ -68,6 +69,8 @@ module sfec_host_chk
     input logic        [     NumRings-1:0]                           ring_enable,
     input logic        [     NumRings-1:0]                           ring_halted,
     input logic        [     NumRings-1:0]                           ring_clear,
+    input logic        [     NumRings-1:0]                           ring_write,
+    input weight_t     [     NumRings-1:0]                           ring_weight,
     input logic        [     NumRings-1:0]                           ring_error,
     input size_log2_t  [     NumRings-1:0]                           ring_size_log2,
     input beat_addr_t  [     NumRings-1:0]                           desc_base,
@@ -256,6 +259,67 @@ module sfec_host_chk
       burst
   ) - 1'b1)))
   else $error("fetch request does not match the issued burst");
+
+  // FETCH PROGRESS
+  // An eligible ring waits at most 2 + sum(4 * quota - 3) cycles in which the fetch could
+  // issue, summed over the other rings: each may take one turn first, and each burst of a turn
+  // costs its issue cycle and up to three cycles of waiting for its ring. The count starts
+  // again at every burst of the ring and every write to its registers, which holds the ring
+  // off for two cycles. A turn keeps the weight it started with, so the bound takes every
+  // ring's largest weight since reset.
+  typedef logic [7:0] wait_t;
+
+  function automatic wait_t turn_cycles(weight_t weight);
+    wait_t quota;
+    quota = (weight == '0) ? wait_t'(1) : wait_t'(weight);
+    return 4 * quota - 3;
+  endfunction
+
+  weight_t [NumRings-1:0] weight_max_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      weight_max_q <= '0;
+    end else begin
+      for (int unsigned ring = 0; ring < NumRings; ring++) begin
+        if (ring_weight[ring] > weight_max_q[ring]) weight_max_q[ring] <= ring_weight[ring];
+      end
+    end
+  end
+
+  for (genvar ring = 0; ring < NumRings; ring++) begin : g_progress
+    size_t       size;
+    ring_index_t occupancy;
+    logic        eligible;
+    logic        served;
+    wait_t       waited_q;
+    wait_t       bound;
+
+    assign size = ring_size(ring_size_log2[ring]);
+    assign occupancy = desc_cons[ring] - cpl_cons[ring];
+    assign eligible = ring_enable[ring] && !ring_halted[ring] && (desc_prod[ring] != desc_cons[ring])
+        && (17'(occupancy) < 17'(size)) && (credit[ring] != '0);
+    assign served = issue && (grant == ring_t'(ring));
+
+    always_comb begin
+      bound = wait_t'(2);
+      for (int unsigned other = 0; other < NumRings; other++) begin
+        if (other != ring) bound += turn_cycles(weight_max_q[other]);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || !eligible || served || ring_write[ring]) begin
+        waited_q <= '0;
+      end else if (could_issue) begin
+        waited_q <= waited_q + 1'b1;
+      end
+    end
+
+    a_fetch_progress :
+    assert property (@(posedge clk) disable iff (!rst_n) waited_q <= bound)
+    else $error("ring %0d waited past its bound for a fetch", ring);
+  end
 
   // QUEUE CREDITS
   // Free credits, queued descriptors and beats still in flight always add up to the depth.
@@ -545,6 +609,7 @@ bind sfec_host sfec_host_chk #(
     .route_ring(u_fetch.route_ring),
     .credit(u_fetch.credit_q),
     .queue_count(u_fetch.queue_count),
+    .could_issue(!fetch_rd.req_valid && u_fetch.route_in_ready),
     .desc_valid({desc_penc.valid, desc_pdec.valid, desc_enc.valid, desc_dec.valid}),
     .desc_ready({desc_penc.ready, desc_pdec.ready, desc_enc.ready, desc_dec.ready}),
     .desc_data({desc_penc.desc, desc_pdec.desc, desc_enc.desc, desc_dec.desc}),
@@ -572,6 +637,8 @@ bind sfec_host sfec_host_chk #(
     .ring_enable(ring_enable),
     .ring_halted(ring_halted),
     .ring_clear(ring_clear),
+    .ring_write(ring_write),
+    .ring_weight(ring_weight),
     .ring_error(u_regs.ring_error_q),
     .ring_size_log2(ring_size_log2),
     .desc_base(desc_base),
