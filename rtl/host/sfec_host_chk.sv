@@ -261,9 +261,9 @@ module sfec_host_chk
   else $error("fetch request does not match the issued burst");
 
   // FETCH PROGRESS
-  // An eligible ring waits at most 2 + sum(4 * quota - 3) cycles in which the fetch could
-  // issue, summed over the other rings: each may take one turn first, and each burst of a turn
-  // costs its issue cycle and up to three cycles of waiting for its ring. The count starts
+  // An eligible ring waits at most 2 + sum(4 * quota - 3) over the other rings of cycles in
+  // which the fetch could issue. Each other ring may take one turn first, and each burst of a
+  // turn costs its issue cycle and up to three cycles of waiting for its ring. The count starts
   // again at every burst of the ring and every write to its registers, which holds the ring
   // off for two cycles. A turn keeps the weight it started with, so the bound takes every
   // ring's largest weight since reset.
