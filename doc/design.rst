@@ -91,7 +91,9 @@ The unit has three parts: ``sfec_host_regs``, ``sfec_host_fetch`` and
   posted descriptors, the completion-slot rule, the distance to the ring end, the
   free credits of its descriptor queue and the 4 KB page. After a ring issues a
   burst or its registers are written, the ring waits two cycles for its limit to be
-  current again, and its turn waits with it rather than passing on.
+  current again, and its turn waits with it rather than passing on. The turn waits at
+  most four cycles after its burst, because register writes every second cycle would
+  keep its ring waiting.
 - Arbitration. A weighted round-robin turn lasts until the ring has fetched its
   weight in descriptors or is no longer ready. One request register faces the DMA.
 - Return path. A 16-entry FIFO records the ring of every burst, so returning beats

@@ -122,7 +122,7 @@ the output buffer (interface specification, Global registers).
 | Cover points of the test plan reached | all | 33 of 33 | `make coverage-check` in `make ci` |
 | Planted faults, M01 to M55 (M55 placed by hand on the busy counters) | caught, or proved equivalent, at most two waived | every row caught except M05, M06, M32 and M38 (proved equivalent by eqy), M33 (proved unobservable) and M18 and M30 (waived) | `make mutant-<id>` in `make ci` |
 | Formal, host completion writes, FIFOs, planted fault M33 | proof | proved for traces of any length | `make formal-host_cpl`, `formal-fifo`, `formal-m33` |
-| Formal, descriptor fetch, DMA read order and progress, HARQ interlock | proof | bounded, 16, 14 and 12 cycles from reset, and through a ring's wrap (fetch, one two-entry ring, 20 cycles) and the reuse of a slot-order entry (DMA read at two slots) | `make formal-host_fetch`, `formal-dma_read`, `formal-harq` |
+| Formal, descriptor fetch, DMA read order and progress, HARQ interlock | proof | bounded, 16, 14 and 12 cycles from reset, through a ring's wrap (fetch, one two-entry ring, 20 cycles), for fetch progress (three rings, 26 cycles) and the reuse of a slot-order entry (DMA read at two slots) | `make formal-host_fetch`, `formal-dma_read`, `formal-harq` |
 | Synthesis of every unit alone at the slow corner before placement | 3.0 ns | met, lowest slack +177.8 ps (`sfec_ldcore`, 384 lanes), `sfec_pscl` +468.4 ps with 652,893 cells | `make synth SFEC_TOP=<unit>` |
 | Synthesis of `sfec_top`, 384 lanes, the same corner | 3.0 ns | met, +473.2 ps on the mapped netlist and after electrical repair, 2,875,535 cells and 1,057 macros, 3 h 15 min of Yosys at 11.8 GB and 32 min of timing at 13.1 GB | `make synth` |
 | Synthesis of the reduced top of the gate-level runs (32 lanes, 16 processing elements per path, N up to 256), the same corner | 3.0 ns | met, +473.2 ps, 1,167,141 cells | `make synth SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` |
@@ -165,9 +165,9 @@ notes. `make bler` and `make bler-polar` run outside CI.
   poison table and a batch closed by count or room, because those sizes are package
   constants. They reach the wrap of a ring's slots only on one ring of two entries, and
   the reuse of a slot-order entry only at two slots, each once near the end of the
-  bound. The fetch job has no progress property, so a stalled fetch is seen only by its
-  reach task and covers. The bound checkers
-  check the same properties in simulation.
+  bound. The fetch job's progress bound is checked for 26 cycles with three rings, which
+  does not reach the bound of two other rings of weight 3, nor most weights of four
+  rings. The bound checkers check the same properties in simulation.
 - That `sfec_harq` takes the pack data only with its valid is argued, not proved, in
   the M33 proof. M44 does not show at the ports and is caught by an assertion only.
 - CI is over the half hour that the requirements aim at: 61 min 54 s on two cores. The
