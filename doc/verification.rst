@@ -311,7 +311,8 @@ one target per test, each with its own seed.
 - ``Sim`` steps the clock, drives every agent, applies resets and runs the watchdog.
   Every test has a cycle limit, and a test that reaches it fails.
 - ``AxiLite`` is the register master, with random gaps on its valids and random
-  ready on its responses.
+  ready on its responses. It can also stream writes, presenting the next address and
+  data as soon as both of the last write are taken, with BREADY high.
 - ``AxiMemory`` serves the memory port from a sparse memory. Bytes never written read
   as a fixed function of their address, so the design and the model see the same
   values. Each burst gets a random latency, R beats of different IDs interleave, B
@@ -1400,6 +1401,15 @@ Test targets
        encode TBs and polar decodes with E = 32,000 at once, with invalid polar encode
        jobs on a ring of four entries and 1,500-cycle read latency. It fails unless 32
        read bursts are outstanding at once.
+   * - ``test-top-doorbell-storm``
+     - short jobs on all four rings with weights 3, 0, 7 and 15, and twelve invalid
+       descriptors behind them on each of rings 1 to 3 that is not stormed. Ring 3 and
+       then ring 1 take streamed register writes until every job has completed, a raise
+       of DESC_PROD by one descriptor now and then and otherwise DESC_PROD and CPL_CONS
+       written with their own values. It fails when a ring that is eligible with no job
+       in flight waits while the other rings fetch more than two turns each, or when no
+       fetch comes for 2,000 cycles while a ring is eligible. ``+storm=0`` writes the
+       raises alone.
    * - ``test-pscl``
      - ``sfec_pscl`` alone, with the cycle target of the N = 1,024 codeword
    * - ``test-pscl-reduced``

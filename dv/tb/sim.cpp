@@ -154,6 +154,7 @@ void AxiLite::start_read(uint32_t address) {
 }
 
 void AxiLite::start_write(uint32_t address, uint32_t data, uint8_t strobe) {
+  if (stream_busy()) sim_.fail("register write of 0x%03x started while streamed writes are open", address);
   write_pending_ = true;
   aw_done_ = false;
   w_done_ = false;
@@ -190,13 +191,18 @@ void AxiLite::drive() {
   no_gaps_once = false;
   if (write_pending_ && !write_presented && (awvalid_ || wvalid_)) write_presented = sim_.cycle;
 
+  // Streamed writes
+  if (stream_next && !write_pending_ && !stream_aw_ && !stream_w_ && stream_next(stream_address_, stream_data_))
+    stream_aw_ = stream_w_ = true;
+  if (stream_busy()) bready_ = true;
+
   top->s_axil_araddr = arvalid_ ? ar_address_ : uint32_t(sim_.uniform(0, 0xFFF)) & ~3u;
   top->s_axil_arvalid = arvalid_;
-  top->s_axil_awaddr = awvalid_ ? aw_address_ : uint32_t(sim_.uniform(0, 0xFFF)) & ~3u;
-  top->s_axil_awvalid = awvalid_;
-  top->s_axil_wdata = wvalid_ ? w_data_ : uint32_t(sim_.rng());
+  top->s_axil_awaddr = awvalid_ ? aw_address_ : stream_aw_ ? stream_address_ : uint32_t(sim_.uniform(0, 0xFFF)) & ~3u;
+  top->s_axil_awvalid = awvalid_ || stream_aw_;
+  top->s_axil_wdata = wvalid_ ? w_data_ : stream_w_ ? stream_data_ : uint32_t(sim_.rng());
   top->s_axil_wstrb = wvalid_ ? w_strobe_ : 0xF;
-  top->s_axil_wvalid = wvalid_;
+  top->s_axil_wvalid = wvalid_ || stream_w_;
   top->s_axil_rready = rready_;
   top->s_axil_bready = bready_;
 }
@@ -223,13 +229,24 @@ void AxiLite::sample() {
     w_done_ = true;
   }
   if (write_pending_ && aw_done_ && w_done_ && !write_accepted) write_accepted = sim_.cycle;
+  bool streaming = stream_aw_ || stream_w_;
+  if (stream_aw_ && top->s_axil_awready) stream_aw_ = false;
+  if (stream_w_ && top->s_axil_wready) stream_w_ = false;
+  if (streaming && !stream_aw_ && !stream_w_) stream_open_.push_back({stream_address_, stream_data_});
   if (top->s_axil_rvalid && rready_) {
     if (!read_pending_ || !ar_done_) sim_.fail("AXI4-Lite read data without a read request");
     last_rdata = top->s_axil_rdata;
     last_rresp = top->s_axil_rresp;
     read_pending_ = false;
   }
-  if (top->s_axil_bvalid && bready_) {
+  if (top->s_axil_bvalid && bready_ && !stream_open_.empty()) {
+    auto [address, data] = stream_open_.front();
+    stream_open_.pop_front();
+    if (top->s_axil_bresp != 0)
+      sim_.fail("streamed write of 0x%08x to 0x%03x returned response %d", data, address, top->s_axil_bresp);
+    stream_writes++;
+    if (stream_answered) stream_answered(address, data);
+  } else if (top->s_axil_bvalid && bready_) {
     if (!write_pending_ || !aw_done_ || !w_done_) sim_.fail("AXI4-Lite write response before the write");
     last_bresp = top->s_axil_bresp;
     write_answered = sim_.cycle;
@@ -240,4 +257,6 @@ void AxiLite::sample() {
 void AxiLite::reset() {
   read_pending_ = write_pending_ = false;
   arvalid_ = awvalid_ = wvalid_ = false;
+  stream_aw_ = stream_w_ = false;
+  stream_open_.clear();
 }

@@ -110,8 +110,22 @@ class AxiLite : public Agent {
   uint64_t write_accepted = 0;
   uint64_t write_answered = 0;
 
+  // Streamed writes, presented back to back with BREADY high. stream_next gives the next one as
+  // soon as the last one's address and data are both taken, or returns false to present none
+  // in this cycle. Responses must be OKAY and are passed in order to stream_answered. A blocking
+  // write must not overlap them.
+  std::function<bool(uint32_t& address, uint32_t& data)> stream_next;
+  std::function<void(uint32_t address, uint32_t data)> stream_answered;
+  bool stream_busy() const { return stream_aw_ || stream_w_ || !stream_open_.empty(); }
+  uint64_t stream_writes = 0;  // answered
+
  private:
   Sim& sim_;
+  bool stream_aw_ = false;
+  bool stream_w_ = false;
+  uint32_t stream_address_ = 0;
+  uint32_t stream_data_ = 0;
+  std::deque<std::pair<uint32_t, uint32_t>> stream_open_;  // taken, awaiting B
   bool read_pending_ = false;
   bool ar_done_ = false;
   bool write_pending_ = false;
@@ -340,6 +354,7 @@ class RingDriver {
   uint16_t rung() const { return rung_; }
   uint16_t completed() const { return completed_; }
   uint16_t consumed() const { return consumed_; }
+  void record_doorbell(uint16_t index) { rung_ = index; }  // DESC_PROD written outside doorbell()
   uint64_t desc_slot(uint16_t index) const { return desc_base_ + 64ull * (index % size()); }
   uint64_t cpl_slot(uint16_t index) const { return cpl_base_ + 64ull * (index % size()); }
   Range cpl_ring() const { return {cpl_base_, cpl_base_ + 64ull * size()}; }

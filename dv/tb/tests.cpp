@@ -6,6 +6,7 @@
 #include "encode.h"
 #include "polar.h"
 #include "sfec_regs.h"
+#include "storm.h"
 
 namespace {
 
@@ -868,6 +869,7 @@ const std::vector<TestEntry> kTests = {
     {"penc-mix", test_encode_mix, 2000000},
     {"cpl-window", test_cpl_window, 1500000},
     {"dr1-all-slots", test_all_slots, 3000000},
+    {"doorbell-storm", test_doorbell_storm, 400000},
     {"enc-short", test_encode_case, 8000},
 };
 

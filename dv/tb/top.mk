@@ -34,6 +34,9 @@ TOPTB_LIST += harq-ring-order:146 harq-trim:147 harq-trim-edges:148 harq-split-s
 # the encoder
 TOPTB_LIST += enc-short:500
 
+# Register writes back to back on one ring while all four rings have work
+TOPTB_LIST += doorbell-storm:159
+
 TOPTB_NAMES   := $(foreach t,$(TOPTB_LIST),$(firstword $(subst :, ,$(t))))
 TOPTB_TARGETS := $(addprefix test-top-,$(TOPTB_NAMES))
 toptb_seed     = $(lastword $(subst :, ,$(filter $(1):%,$(TOPTB_LIST))))
@@ -60,7 +63,7 @@ endif
 $(TOPTB_TARGETS): test-top-%: $(TOPTB_BIN)
 	@mkdir -p $(TOPTB_DIR)/$*
 	@case=dv/tests/cases/$*.case; out=$(TOPTB_DIR)/$*; gen=dv/tests/ldpc_image.py; \
-	case $* in pdec-*) gen=dv/tests/polar_image.py;; enc-*|penc-*|dr1-all-*|gate) gen=dv/tests/encode_image.py;; esac; \
+	case $* in pdec-*) gen=dv/tests/polar_image.py;; enc-*|penc-*|dr1-all-*|doorbell-storm|gate) gen=dv/tests/encode_image.py;; esac; \
 	if [ -f $$case ] && ! { [ $$out/manifest.txt -nt $$case ] && [ $$out/manifest.txt -nt $$gen ] && \
 	  [ $$out/manifest.txt -nt dv/tests/ldpc_image.py ]; }; then \
 	  $(PYTHON) $$gen $$case $$out || exit 1; fi
