@@ -121,10 +121,12 @@ The unit has three parts: ``sfec_host_regs``, ``sfec_host_fetch`` and
 - Fetch limits. Each ring's burst limit is computed in two register stages from the
   posted descriptors, the completion-slot rule, the distance to the ring end, the
   free credits of its descriptor queue and the 4 KB page. After a ring issues a
-  burst or its registers are written, the ring waits two cycles for its limit to be
-  current again, and its turn waits with it rather than passing on. The turn waits at
-  most four cycles after its burst, because register writes every second cycle would
-  keep its ring waiting.
+  burst, the ring waits two cycles for its limit to be current again, and its turn
+  waits with it rather than passing on. A register write waits likewise only when a
+  stale limit could be too large (an index moved backwards, a base, size or index
+  clear). A doorbell or a completion update only raises the limit, so the ring goes
+  on with the older, smaller one. The turn waits at most four cycles after its burst,
+  because backward index writes every second cycle would keep its ring waiting.
 - Arbitration. A weighted round-robin turn lasts until the ring has fetched its
   weight in descriptors or is no longer ready. One request register faces the DMA.
 - Return path. A 16-entry FIFO records the ring of every burst, so returning beats

@@ -330,11 +330,14 @@ fetch burst reads up to 16 contiguous descriptors and never wraps the ring. The
 order in which different rings' jobs run is free, and each ring's completions are
 in its own index order.
 
-A write to any register of a ring holds off that ring's next burst for two cycles,
-so that the burst sees the new value. Writes to one ring every second cycle, the
-fastest the register port takes them, hold off that ring until they stop. They do
-not hold off the other rings, because a turn ends when its ring cannot fetch within
-four cycles of its previous burst.
+A write that can shrink a ring's fetch window holds off that ring's next burst for
+two cycles, so that the burst sees the new value. Such writes are a ``DESC_PROD`` or
+``CPL_CONS`` write that moves the index backwards (the new value minus the old, modulo
+2^16, is 2^15 or more) and every write to ``DESC_BASE_*``, ``SIZE_LOG2`` and ``CMD``.
+Other writes, such as a doorbell or a ``CPL_CONS`` update, hold off nothing. Backward
+moves of one ring's index every second cycle hold off that ring until they stop, but
+not the other rings, because a turn ends when its ring cannot fetch within four
+cycles of its previous burst.
 
 Descriptors
 -----------

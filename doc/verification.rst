@@ -929,7 +929,8 @@ bounded proof (BMC) covers only traces of its depth from reset.
        past DESC_CONS, obeys the completion-slot rule and has queue room. We count the
        cycles in which it is eligible and the fetch could issue (no request waiting
        and room in the route FIFO) but serves another ring or none. The count
-       restarts at each burst of the ring and each write to its registers, and stays
+       restarts at each burst of the ring and each limit write (a write that can
+       shrink the ring's window, interface specification, Arbitration), and stays
        at or below 2 + Σ(4q − 3) over the other rings, where q is a ring's weight (1
        for weight 0). Each other ring can take one turn first, each burst of which
        costs its issue cycle and up to three cycles of waiting, and the ring's own
@@ -942,8 +943,10 @@ bounded proof (BMC) covers only traces of its depth from reset.
        weight 3) within 26 cycles. With four rings no count above 11 is reached
        within 16 cycles, so the larger weights of four rings are outside every bound
        here. The count leaves out memory latency and back-pressure, which the fetch
-       does not control, and a ring whose own registers are written every second
-       cycle (interface specification, Arbitration). ``a_fetch_progress`` in
+       does not control, and a ring whose own index is moved backwards every second
+       cycle. Posts and completion updates are not limit writes in the wrapper, so
+       every property is also checked with the fetch running on limits two cycles
+       older than the indices. ``a_fetch_progress`` in
        ``sfec_host_chk`` checks the same bound in every test that builds the host.
        Before the turn's wait was capped, the four-ring BMC failed in cycle 13. So did
        a two-ring BMC of a copy that allows at most one register write every second

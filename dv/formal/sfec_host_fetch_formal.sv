@@ -36,7 +36,7 @@ module sfec_host_fetch_formal
   beat_addr_t  [NumRings-1:0] desc_base;
   ring_index_t [NumRings-1:0] desc_prod;
   ring_index_t [NumRings-1:0] cpl_cons;
-  logic        [NumRings-1:0] ring_write;
+  logic        [NumRings-1:0] limit_write;
   logic        [NumRings-1:0] ring_clear;
   logic        [NumRings-1:0] ring_halted;
   ring_index_t [NumRings-1:0] desc_cons;
@@ -80,7 +80,7 @@ module sfec_host_fetch_formal
       .desc_base     (desc_base),
       .desc_prod     (desc_prod),
       .cpl_cons      (cpl_cons),
-      .ring_write    (ring_write),
+      .limit_write   (limit_write),
       .ring_clear    (ring_clear),
       .ring_halted   (ring_halted),
       .desc_cons     (desc_cons)
@@ -101,7 +101,8 @@ module sfec_host_fetch_formal
   // SOFTWARE
   // Descriptors are posted up to the ring size past CPL_CONS, and a completion is consumed
   // only after its descriptor was delivered. A ring is cleared only when disabled with
-  // nothing in flight. Each of these is a register write, which the fetch is told of.
+  // nothing in flight. Clears and other writes at random are limit writes. Posts and
+  // consumptions move an index forward, so the fetch runs on with the older, smaller limits.
   ring_index_t [NumRings-1:0] delivered_q;
   logic        [NumRings-1:0] post;
   logic        [NumRings-1:0] consume;
@@ -123,7 +124,7 @@ module sfec_host_fetch_formal
     assign ring_halted[ring] = free[16+ring];
     assign ring_clear[ring] = free[20+ring] && !ring_enable[ring]
         && (desc_cons[ring] == delivered_q[ring]);
-    assign ring_write[ring] = post[ring] || consume[ring] || ring_clear[ring] || free[8+ring];
+    assign limit_write[ring] = ring_clear[ring] || free[8+ring];
 
     always_ff @(posedge clk) begin
       if (!rst_n || ring_clear[ring]) begin
@@ -246,7 +247,7 @@ module sfec_host_fetch_formal
   // burst. Every other ring may take one turn first, each burst of which costs its issue
   // cycle and up to three cycles of waiting for its ring, and the ring's own limits take
   // two cycles to catch up. The count starts again at every burst of the ring and every
-  // write to its registers, because such a write holds off the ring for two cycles.
+  // limit write, because such a write holds off the ring for two cycles.
   typedef logic [7:0] wait_t;
 
   function automatic wait_t turn_cycles(weight_t weight);
@@ -280,7 +281,7 @@ module sfec_host_fetch_formal
     end
 
     always_ff @(posedge clk) begin
-      if (!rst_n || !eligible[ring] || served || ring_write[ring]) begin
+      if (!rst_n || !eligible[ring] || served || limit_write[ring]) begin
         waited_q[ring] <= '0;
       end else if (could_issue) begin
         waited_q[ring] <= waited_q[ring] + 1'b1;

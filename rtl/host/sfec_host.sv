@@ -34,7 +34,7 @@ module sfec_host
   ring_index_t [NumRings-1:0] cpl_prod;
   ring_index_t [NumRings-1:0] cpl_cons;
   ring_index_t [NumRings-1:0] cpl_taken;
-  logic        [NumRings-1:0] ring_write;
+  logic        [NumRings-1:0] limit_write;
   logic        [NumRings-1:0] ring_clear;
   logic        [NumRings-1:0] ring_halted;
   logic        [NumRings-1:0] cpl_writes_pending;
@@ -54,7 +54,7 @@ module sfec_host
       .cpl_base          (cpl_base),
       .desc_prod         (desc_prod),
       .cpl_cons          (cpl_cons),
-      .ring_write        (ring_write),
+      .limit_write       (limit_write),
       .ring_clear        (ring_clear),
       .desc_cons         (desc_cons),
       .cpl_prod          (cpl_prod),
@@ -82,7 +82,7 @@ module sfec_host
       .desc_base     (desc_base),
       .desc_prod     (desc_prod),
       .cpl_cons      (cpl_cons),
-      .ring_write    (ring_write),
+      .limit_write   (limit_write),
       .ring_clear    (ring_clear),
       .ring_halted   (ring_halted),
       .desc_cons     (desc_cons)

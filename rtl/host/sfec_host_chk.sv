@@ -69,7 +69,7 @@ module sfec_host_chk
     input logic        [     NumRings-1:0]                           ring_enable,
     input logic        [     NumRings-1:0]                           ring_halted,
     input logic        [     NumRings-1:0]                           ring_clear,
-    input logic        [     NumRings-1:0]                           ring_write,
+    input logic        [     NumRings-1:0]                           limit_write,
     input weight_t     [     NumRings-1:0]                           ring_weight,
     input logic        [     NumRings-1:0]                           ring_error,
     input size_log2_t  [     NumRings-1:0]                           ring_size_log2,
@@ -264,8 +264,8 @@ module sfec_host_chk
   // An eligible ring waits at most 2 + sum(4 * quota - 3) over the other rings of cycles in
   // which the fetch could issue. Each other ring may take one turn first, and each burst of a
   // turn costs its issue cycle and up to three cycles of waiting for its ring. The count starts
-  // again at every burst of the ring and every write to its registers, which holds the ring
-  // off for two cycles. A turn keeps the weight it started with, so the bound takes every
+  // again at every burst of the ring and every limit write, which holds the ring off for two
+  // cycles. A turn keeps the weight it started with, so the bound takes every
   // ring's largest weight since reset.
   typedef logic [7:0] wait_t;
 
@@ -309,7 +309,7 @@ module sfec_host_chk
     end
 
     always_ff @(posedge clk) begin
-      if (!rst_n || !eligible || served || ring_write[ring]) begin
+      if (!rst_n || !eligible || served || limit_write[ring]) begin
         waited_q <= '0;
       end else if (could_issue) begin
         waited_q <= waited_q + 1'b1;
@@ -637,7 +637,7 @@ bind sfec_host sfec_host_chk #(
     .ring_enable(ring_enable),
     .ring_halted(ring_halted),
     .ring_clear(ring_clear),
-    .ring_write(ring_write),
+    .limit_write(limit_write),
     .ring_weight(ring_weight),
     .ring_error(u_regs.ring_error_q),
     .ring_size_log2(ring_size_log2),

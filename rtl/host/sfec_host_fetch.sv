@@ -19,7 +19,7 @@ module sfec_host_fetch
     input  beat_addr_t           [NumRings-1:0] desc_base,
     input  ring_index_t          [NumRings-1:0] desc_prod,
     input  ring_index_t          [NumRings-1:0] cpl_cons,
-    input  logic                 [NumRings-1:0] ring_write,
+    input  logic                 [NumRings-1:0] limit_write,
     input  logic                 [NumRings-1:0] ring_clear,
     input  logic                 [NumRings-1:0] ring_halted,
     output ring_index_t          [NumRings-1:0] desc_cons
@@ -154,7 +154,7 @@ module sfec_host_fetch
 
   // The turn waits while its ring's limits catch up with its last burst
   assign turn_go_on = turn_active_q && ring_ready[turn_ring_q];
-  // Writes to its ring every second cycle keep hold_q above zero, so the wait is capped
+  // Limit writes to its ring every second cycle keep hold_q above zero, so the wait is capped
   assign turn_hold = turn_active_q && !ring_ready[turn_ring_q] && (hold_q[turn_ring_q] != '0)
       && (turn_wait_q != '0) && ring_enable[turn_ring_q] && !ring_halted[turn_ring_q];
   assign next_ring = round_robin(ring_ready, turn_ring_q);
@@ -248,7 +248,7 @@ module sfec_host_fetch
         credit_q[ring] <= credit_q[ring] - (issue_here ? credit_t'(burst) : '0)
             + credit_t'(deliver[ring]);
 
-        if (issue_here || ring_write[ring]) begin
+        if (issue_here || limit_write[ring]) begin
           hold_q[ring] <= HoldCycles;
         end else if (hold_q[ring] != '0) begin
           hold_q[ring] <= hold_q[ring] - 1'b1;

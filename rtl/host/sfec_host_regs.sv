@@ -15,7 +15,7 @@ module sfec_host_regs
     output beat_addr_t [NumRings-1:0] cpl_base,
     output ring_index_t [NumRings-1:0] desc_prod,
     output ring_index_t [NumRings-1:0] cpl_cons,
-    output logic [NumRings-1:0] ring_write,  // any write to the ring's registers
+    output logic [NumRings-1:0] limit_write,  // a write that can lower the fetch limits
     output logic [NumRings-1:0] ring_clear,  // CMD[0] accepted
     input ring_index_t [NumRings-1:0] desc_cons,
     input ring_index_t [NumRings-1:0] cpl_prod,
@@ -157,7 +157,35 @@ module sfec_host_regs
     end
   end
 
-  assign ring_write = write_ring;
+  // FETCH LIMIT WRITES
+  // The fetch limits trail the registers by two cycles. A stale limit is only too large after
+  // DESC_PROD or CPL_CONS moves back, or after a base, size or index clear, so only these
+  // writes make the fetch wait. Moves of more than half the index range count as backwards.
+  always_comb begin
+    for (int unsigned ring = 0; ring < NumRings; ring++) begin
+      ring_index_t written;
+      ring_index_t prod_step;
+      ring_index_t cons_step;
+      written   = w_data_q[RingIndexWidth-1:0];
+      prod_step = written - desc_prod[ring];
+      cons_step = written - cpl_cons[ring];
+
+      unique case (write_decode.ring_reg)
+        RING_DESC_PROD: begin
+          limit_write[ring] = write_ring[ring] && prod_step[RingIndexWidth-1];
+        end
+        RING_CPL_CONS: begin
+          limit_write[ring] = write_ring[ring] && cons_step[RingIndexWidth-1];
+        end
+        RING_DESC_BASE_LO, RING_DESC_BASE_HI, RING_SIZE_LOG2, RING_CMD: begin
+          limit_write[ring] = write_ring[ring];
+        end
+        default: begin
+          limit_write[ring] = 1'b0;
+        end
+      endcase
+    end
+  end
 
   // RING STATE
   logic [NumRings-1:0] ring_busy;
