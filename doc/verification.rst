@@ -896,7 +896,8 @@ bounded proof (BMC) covers only traces of its depth from reset.
      - ``sfec_host_fetch`` with all four rings, descriptor queues of 4 entries, a
        route FIFO of 4 bursts, rings of 2 to 16 entries at bases that cross a 4 KB
        line, weights of 0 to 3, enables, halts and register writes at random,
-       software posting up to CPL_CONS plus the ring size, and a memory that answers
+       software posting up to CPL_CONS plus the ring size and moving DESC_PROD (not
+       past DESC_CONS) and CPL_CONS back by one at random, and a memory that answers
        bursts in order with SLVERR on chosen addresses. Again with ring 0 alone at 2
        entries (``SIZE_LOG2`` of 1) and queues and route FIFO of 2 entries, and for
        progress alone with rings 0 to 2 at the sizes of the first.
@@ -946,14 +947,17 @@ bounded proof (BMC) covers only traces of its depth from reset.
        does not control, and a ring whose own index is moved backwards every second
        cycle. Posts and completion updates are not limit writes in the wrapper, so
        every property is also checked with the fetch running on limits two cycles
-       older than the indices. ``a_fetch_progress`` in
+       older than the indices. Copies of the wrapper that leave the backward DESC_PROD
+       or CPL_CONS moves out of the limit writes fail both BMCs in cycle 5, on DESC_CONS
+       passing DESC_PROD and on a fetch past the completion window.
+       ``a_fetch_progress`` in
        ``sfec_host_chk`` checks the same bound in every test that builds the host.
        Before the turn's wait was capped, the four-ring BMC failed in cycle 13. So did
        a two-ring BMC of a copy that allows at most one register write every second
        cycle, as ``sfec_host_regs`` does. Ring 1 kept its turn with quota left while
        writes to its registers held its ``hold_q`` at 2 and 1, and ring 0 waited past
-       its bound of 7. ``make formal-host_fetch`` took 82 processor-seconds, against
-       38 without the progress property and task, run one after the other.
+       its bound of 7. ``make formal-host_fetch`` took 123 processor-seconds, against
+       38 without the progress property, its task and the backward moves.
    * - ``formal-dma_read``
      - ``sfec_dma_read`` with two clients and four slots, and again with two slots
        and no floor for the second client, so that the first can hold both. The

@@ -101,11 +101,17 @@ module sfec_host_fetch_formal
   // SOFTWARE
   // Descriptors are posted up to the ring size past CPL_CONS, and a completion is consumed
   // only after its descriptor was delivered. A ring is cleared only when disabled with
-  // nothing in flight. Clears and other writes at random are limit writes. Posts and
-  // consumptions move an index forward, so the fetch runs on with the older, smaller limits.
+  // nothing in flight. DESC_PROD moves back by one while it stays at or ahead of DESC_CONS
+  // after this cycle's burst, and CPL_CONS moves back by one while the fetched descriptors
+  // stay within its window, even where that breaks the rule for DESC_PROD.
+  // These moves, clears and other writes at random are limit writes. Posts and consumptions
+  // move an index forward, so the fetch runs on with the older, smaller limits.
   ring_index_t [NumRings-1:0] delivered_q;
   logic        [NumRings-1:0] post;
   logic        [NumRings-1:0] consume;
+  logic        [NumRings-1:0] retract_prod;
+  logic        [NumRings-1:0] retract_cons;
+  ring_index_t [NumRings-1:0] cons_next;
   ring_index_t [NumRings-1:0] size;
   slot_t       [NumRings-1:0] mask;
 
@@ -124,7 +130,13 @@ module sfec_host_fetch_formal
     assign ring_halted[ring] = free[16+ring];
     assign ring_clear[ring] = free[20+ring] && !ring_enable[ring]
         && (desc_cons[ring] == delivered_q[ring]);
-    assign limit_write[ring] = ring_clear[ring] || free[8+ring];
+    assign cons_next[ring] = desc_cons[ring]
+        + ((u_dut.issue && u_dut.grant == ring_t'(ring)) ? ring_index_t'(u_dut.burst) : '0);
+    assign retract_prod[ring] = free[32+ring] && !post[ring] && (desc_prod[ring] != cons_next[ring]);
+    assign retract_cons[ring] = free[36+ring] && !consume[ring]
+        && ((cons_next[ring] - cpl_cons[ring]) < size[ring]);
+    assign limit_write[ring] = ring_clear[ring] || retract_prod[ring] || retract_cons[ring]
+        || free[8+ring];
 
     always_ff @(posedge clk) begin
       if (!rst_n || ring_clear[ring]) begin
@@ -132,8 +144,10 @@ module sfec_host_fetch_formal
         cpl_cons[ring]    <= '0;
         delivered_q[ring] <= '0;
       end else begin
-        desc_prod[ring] <= desc_prod[ring] + ring_index_t'(post[ring]);
-        cpl_cons[ring]  <= cpl_cons[ring] + ring_index_t'(consume[ring]);
+        desc_prod[ring] <= desc_prod[ring] + ring_index_t'(post[ring])
+            - ring_index_t'(retract_prod[ring]);
+        cpl_cons[ring]  <= cpl_cons[ring] + ring_index_t'(consume[ring])
+            - ring_index_t'(retract_cons[ring]);
         delivered_q[ring] <= delivered_q[ring]
             + ring_index_t'(desc_valid[ring] && desc_ready[ring]);
       end

@@ -170,7 +170,7 @@ module sfec_host_regs
       prod_step = written - desc_prod[ring];
       cons_step = written - cpl_cons[ring];
 
-      unique case (write_decode.ring_reg)
+      case (write_decode.ring_reg)
         RING_DESC_PROD: begin
           limit_write[ring] = write_ring[ring] && prod_step[RingIndexWidth-1];
         end
@@ -179,6 +179,9 @@ module sfec_host_regs
         end
         RING_DESC_BASE_LO, RING_DESC_BASE_HI, RING_SIZE_LOG2, RING_CMD: begin
           limit_write[ring] = write_ring[ring];
+        end
+        RING_CPL_BASE_LO, RING_CPL_BASE_HI, RING_CTRL, RING_STATUS, RING_DESC_CONS, RING_CPL_PROD: begin
+          limit_write[ring] = 1'b0;
         end
         default: begin
           limit_write[ring] = 1'b0;
