@@ -1553,8 +1553,9 @@ more) and the store 21,182, so every piece stays below 40,000 cells.
   the figures above their detailed routing will take about 14 GB. The rest of
   ``sfec_tbcrc`` is 1% over and can give its write buffer (14,289 cells) a piece of
   its own.
-- ``sfec_ldcore`` at 32 lanes is 16% over. If it does not route, it can be cut into
-  ``sfec_ldcore_cnu`` (15,385 cells) and the rest (30,974).
+- ``sfec_ldcore`` at 32 lanes, its smallest size, is 16% over. It routed whole
+  (Layouts), so the cut into ``sfec_ldcore_cnu`` (15,385 cells) and the rest (30,974)
+  was not needed.
 - ``sfec_ldctl`` at 32 lanes has about 69,550 cells, so its two engine controllers
   are laid out apart from the dispatch. The dispatch has 4,287 ports on 3,719 cells,
   more than the pin positions of the die that 40% utilization gives, so its layout
@@ -1759,12 +1760,12 @@ The layouts so far, from ``make pnr-report`` over their build folders:
      - 45 min, 4.8 GB
      - ``make pnr SFEC_TOP=sfec_pscl_order SFEC_PARAMETERS="Lanes 16"``
    * - ``sfec_ldcore``, 32 lanes
-     - 49,272 and 30 macros, 14,052 um2
-     - global routing, earlier tree
-     - +497 / +0.21 ps
-     -
-     - not routed
-     -
+     - 51,608 and 30 macros, 14,225 um2
+     - every net routed, clean
+     - +456 / +53 ps
+     - +501 / +1 ps
+     - 0
+     - 1 h 12 min, 19.6 GB
      - ``make pnr SFEC_TOP=sfec_ldcore SFEC_LANES=32``
 
 The clean layouts ran from ``syn/config.mk`` and ``syn/constraint.sdc`` of the current
@@ -1778,9 +1779,13 @@ routing at 13.8 GB, and it has no third yet. Their RTL is that of the current tr
 leave the logic unchanged. The DMA arbiter inside ``sfec_dma_write`` has since been
 rewritten to the same grant function, checked over every request pattern, and the
 FIFO wrapper inside ``sfec_tbcrc_enc`` has gained parameters whose defaults build
-the same FIFO. The ``sfec_ldcore`` figures are the flow's own at global routing,
-over both corners with the macro margin, from a run before the 5 ps hold margin of
-every endpoint.
+the same FIFO.
+
+``sfec_ldcore`` at 32 lanes ran whole with ``SFEC_CORES=4``, alone on the machine. After
+the clock tree 2,505 endpoints missed hold, worst −42.6 ps, and the repair cleared them
+with 2,646 buffers. Detailed routing took 51 minutes and its peak of 19.6 GB, so this
+piece, like the read engine, must run alone. The cut into ``sfec_ldcore_cnu`` and the
+rest was not needed.
 
 The first layout of ``sfec_dma_read``, with its read buffer in one plain RAM, stopped
 in clock-tree synthesis. After the clock tree, 8,040 endpoints missed hold, with a

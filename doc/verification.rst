@@ -1713,6 +1713,14 @@ its test. ``dv/mutants/results.tsv`` holds the verdicts summarized below.
      - ``sfec_penc``
      - ``test-top-penc-mix``
      - all four caught
+   * - M55, placed by hand
+     - ``sfec_ldctl``
+     - ``test-top-throughput-stall``
+     - caught
+   * - M56, placed by hand
+     - ``sfec_host``
+     - ``formal-host_fetch``
+     - caught by the progress assertion
 
 The line of M23 was rewritten by a later change to the read-out of ``sfec_ldctl``.
 Its row carries the same operator on the rewritten line rather than a newly drawn one.

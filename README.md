@@ -120,14 +120,14 @@ block waits for room in the output buffer (interface specification, Global regis
 | Line coverage of the design over every test | 90% | 95.4% (2,967 of 3,109 points), lowest unit common 83.7% | `make coverage-check` in `make ci` |
 | Branch coverage over the same tests | 90% | 98.6% (2,115 of 2,146), lowest unit common 95.7% | `make coverage-check` in `make ci` |
 | Cover points of the test plan reached | all | 33 of 33 | `make coverage-check` in `make ci` |
-| Planted faults, M01 to M55 (M55 placed by hand on the busy counters) | caught, or proved equivalent, at most two waived | every row caught except M05, M06, M32 and M38 (proved equivalent by eqy), M33 (proved unobservable) and M18 and M30 (waived) | `make mutant-<id>` in `make ci` |
+| Planted faults, M01 to M56 (M55 and M56 placed by hand, on the busy counters and the fetch's round robin) | caught, or proved equivalent, at most two waived | every row caught except M05, M06, M32 and M38 (proved equivalent by eqy), M33 (proved unobservable) and M18 and M30 (waived) | `make mutant-<id>` in `make ci` |
 | Formal, host completion writes, FIFOs, planted fault M33 | proof | proved for traces of any length | `make formal-host_cpl`, `formal-fifo`, `formal-m33` |
 | Formal, descriptor fetch, DMA read order and progress, HARQ interlock | proof | bounded, 16, 14 and 12 cycles from reset, through a ring's wrap (fetch, one two-entry ring, 20 cycles), for fetch progress (three rings, 26 cycles) and the reuse of a slot-order entry (DMA read at two slots) | `make formal-host_fetch`, `formal-dma_read`, `formal-harq` |
 | Synthesis of every unit alone at the slow corner before placement | 3.0 ns | met, lowest slack +177.8 ps (`sfec_ldcore`, 384 lanes), `sfec_pscl` +468.4 ps with 652,893 cells | `make synth SFEC_TOP=<unit>` |
 | Synthesis of `sfec_top`, 384 lanes, the same corner | 3.0 ns | met, +473.2 ps on the mapped netlist and after electrical repair, 2,875,535 cells and 1,057 macros, 3 h 15 min of Yosys at 11.8 GB and 32 min of timing at 13.1 GB | `make synth` |
 | Synthesis of the reduced top of the gate-level runs (32 lanes, 16 processing elements per path, N up to 256), the same corner | 3.0 ns | met, +473.2 ps, 1,167,141 cells | `make synth SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` |
 | Layout of whole units, `sfec_host` and `sfec_tbcrc_enc` | every net routed, no router DRC, no negative slack at WC and BC | both clean | `make pnr SFEC_TOP=<unit>` |
-| Layout at reduced size, `sfec_ldcore` at 32 lanes | the same | global routing reached, not routed | `make pnr SFEC_TOP=sfec_ldcore SFEC_LANES=32` |
+| Layout at reduced size, `sfec_ldcore` at 32 lanes | the same | clean, 51,608 cells and 30 macros, +456 / +53 ps at WC and +501 / +1 ps at BC (setup / hold), 1 h 12 min, 19.6 GB | `make pnr SFEC_TOP=sfec_ldcore SFEC_LANES=32` |
 | Layout in pieces, every other unit (`sfec_ldctl` at 32 lanes, `sfec_pscl` at 16 processing elements per path and N up to 256) | the same for every piece | `sfec_dma` complete (read and write engines clean, the read engine with +262 ps at WC after 21.7 GB of detailed routing) and `sfec_ldctl` complete (dispatch and engine controller clean). Also clean are three of five pieces of `sfec_ldrr` (transpose, align, read-out), the load of `sfec_ldenc`, the job control of `sfec_penc`, and three pieces of `sfec_pscl` (the lanes of one path, the sorter, the ordering). No other piece has been laid out | `make pnr` with the variables of the design notes |
 | Test `gate` on the RTL at 32 lanes, 16 processing elements per path and N up to 256, with a Z = 72 decode and an N = 512 polar decode that such a build rejects | model's results | 7 jobs pass in 2,190 cycles | `make test-top-reduced` in `make ci` |
 | Gate-level, reduced top of this tree (32 lanes, 16 processing elements per path, N up to 256), the seven-job case | test `gate` passes, every control output known from X | passes (7 jobs in 2,190 cycles, as on the RTL), passes (ID read back after 86 cycles) | `make gate-test`, `make gate-reset` with the sizes of the synthesis |
