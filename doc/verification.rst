@@ -510,7 +510,11 @@ Unit testbenches
        together, counters, traffic on four rings with a ring that crosses a 4 KB line,
        fetch errors, interrupts, disabling, the completion-slot rule, completion write
        errors with recovery, weighted round-robin shares, index wrap past 2^16 on an
-       8-entry ring, reset in traffic with an access in the first cycle after it
+       8-entry ring, reset in traffic with an access in the first cycle after it. In 60
+       rounds each, ``DESC_PROD`` and ``CPL_CONS`` are moved back to just ahead of
+       ``DESC_CONS`` while a fetch request is held, and the request is taken zero to
+       three cycles after the write is performed, which lets the next burst issue in
+       either cycle of the hold or after it.
    * - ``test-dma``
      - ``sfec_dma`` in a C++ harness that plays every read and write client, five
        seeds

@@ -253,6 +253,7 @@ struct FetchServer {
   std::deque<FetchBurst> bursts;
   std::set<uint64_t> fail_beats;  // beat addresses answered once with an error
   std::vector<FetchRecord> log;
+  uint64_t release_cycle = 0;  // fetch_req_ready stays low before this cycle
   bool req_fire = false;
   bool rsp_fire = false;
   bool request_seen = false;  // the request on the port was already presented
@@ -264,6 +265,7 @@ struct FetchServer {
 
   void reset() {
     bursts.clear();
+    release_cycle = 0;
     request_seen = false;
     rsp_valid = false;
   }
@@ -307,7 +309,7 @@ struct FetchServer {
   }
 
   void drive() {
-    top->fetch_req_ready = chance(req_ready_probability);
+    top->fetch_req_ready = cycle >= release_cycle && chance(req_ready_probability);
     if (!rsp_valid && !bursts.empty() && bursts.front().due <= cycle && chance(rsp_probability)) {
       FetchBurst& burst = bursts.front();
       uint64_t beat_address = burst.addr + burst.sent;
@@ -831,8 +833,8 @@ unsigned post(int ring, unsigned count, const std::set<unsigned>& fail_offsets =
   return posted;
 }
 
-// Read CPL_PROD, check the new records and hand their slots back
-unsigned consume(int ring, bool write_cons = true) {
+// Read CPL_PROD, check up to most new records and hand their slots back
+unsigned consume(int ring, bool write_cons = true, unsigned most = 0xFFFF) {
   Ring& state = rings[ring];
   uint32_t value = reg_read(ring_reg(ring, SFEC_RING_CPL_PROD));
   uint64_t read_cycle = axil.r_cycle;
@@ -844,6 +846,7 @@ unsigned consume(int ring, bool write_cons = true) {
   CHECK(uint16_t(cpl_prod - state.cpl_prod_seen) <= state.size(), "ring %d CPL_PROD went back",
         ring);
   state.cpl_prod_seen = cpl_prod;
+  fresh = uint16_t(std::min<unsigned>(fresh, most));
   for (uint16_t step = 0; step < fresh; step++) {
     uint16_t index = uint16_t(state.cons + step);
     auto acked = cpl_server.acked[ring].find(index);
@@ -865,7 +868,7 @@ unsigned consume(int ring, bool write_cons = true) {
     state.consumed++;
   }
   if (fresh != 0 && write_cons) {
-    state.cons = cpl_prod;
+    state.cons = uint16_t(state.cons + fresh);
     reg_write(ring_reg(ring, SFEC_RING_CPL_CONS), state.cons);
   }
   return fresh;
@@ -1468,6 +1471,129 @@ void test_disable() {
   drain({ring});
 }
 
+// Post a few descriptors with the fetch port held and return the beats of the request that
+// then waits on the port
+unsigned hold_burst(int ring) {
+  fetch.release_cycle = UINT64_MAX;
+  post(ring, unsigned(uniform(1, 3)));
+  wait_until([] { return top->fetch_req_valid != 0; }, 1000, "the held fetch request");
+  CHECK(fetch.ring_of(top->fetch_req_addr) == ring, "held fetch request is not of ring %d", ring);
+  unsigned beats = unsigned(top->fetch_req_len) + 1;
+  expect_reg(ring_reg(ring, SFEC_RING_DESC_CONS), uint16_t(rings[ring].fetch_next + beats),
+             "DESC_CONS with a fetch request held");
+  return beats;
+}
+
+// The write is performed in the first cycle in which its address and data are both held, and
+// its response follows in the next cycle. The fetch issues only while no request waits, so a
+// release 0 or 1 cycles after the write is performed lets the ring's next burst issue in the
+// first or second cycle of its hold, where a stale index would let the burst pass the new one.
+void backward_write(int ring, uint32_t offset, uint16_t value, int release) {
+  double bready = axil.bready_probability;
+  axil.bready_probability = 1.0;
+  axil.start_write(ring_reg(ring, offset), value, true);
+  axil.drive();
+  uint64_t performed = 0;
+  uint64_t answered = 0;
+  wait_until(
+      [&] {
+        if (performed == 0 && axil.aw_done && axil.w_done) {
+          performed = cycle;
+          fetch.release_cycle = cycle + uint64_t(release);
+          top->fetch_req_ready = release == 0;
+        }
+        if (answered == 0 && top->s_axil_bvalid) answered = cycle;
+        return axil.b_done;
+      },
+      1000, "the backward write");
+  axil.write_busy = false;
+  axil.bready_probability = bready;
+  CHECK(axil.b_resp == kRespOkay, "backward write answered %u", axil.b_resp);
+  CHECK(answered == performed + 1, "backward write answered in cycle %llu, expected %llu",
+        (unsigned long long)answered, (unsigned long long)(performed + 1));
+}
+
+// DESC_PROD, or CPL_CONS to a value written before, is moved back to just ahead of DESC_CONS
+// while a burst is held, so that a burst issued on the old value would pass the new one
+void test_backward_writes(bool completion_index) {
+  set_phase(completion_index ? "CPL_CONS moved back" : "DESC_PROD moved back");
+  set_models(0.8, 10, 10, 10);
+  fetch.req_ready_probability = 1.0;
+  int ring = 0;
+  unsigned prompt = 0;
+  for (int round = 0; round < 60; round++) {
+    if (round % 6 == 0) {
+      ring = uniform(0, kRings - 1);
+      uint64_t base = 0x0700000000ull + (uint64_t(ring) << 24);
+      setup_ring(ring, base + 64 * uint64_t(uniform(0, 63)), base + 0x100000,
+                 unsigned(uniform(2, 6)), unsigned(uniform(0, 15)));
+    }
+    Ring& state = rings[ring];
+    unsigned size = state.size();
+
+    // Start from a random slot
+    unsigned shift = unsigned(uniform(0, int(size) - 1));
+    if (shift != 0) {
+      post(ring, shift);
+      drain({ring});
+    }
+
+    // Complete a full ring and hand back its first slots one at a time, so that every value
+    // CPL_CONS is moved back to below was written before
+    if (completion_index) {
+      post(ring, size);
+      for (unsigned step = 0; step < std::min(size - 1, 6u); step++) {
+        wait_until([&] { return consume(ring, true, 1) != 0; }, 1000, "the next completion");
+      }
+      drain({ring});
+    }
+
+    // Hold one burst and fill the ring
+    unsigned beats = hold_burst(ring);
+    uint16_t desc_cons = uint16_t(state.fetch_next + beats);
+    post(ring, size);
+    uint16_t full_prod = state.prod;
+    uint16_t full_cons = state.cons;
+    uint16_t window_end =
+        uint16_t(desc_cons + uniform(0, int(std::min(3u, size - beats - 1))));
+
+    // The held request lies below DESC_CONS, so the model takes the new value from the start
+    // of the write
+    int release = round % 4;
+    size_t held = fetch.log.size();
+    if (completion_index) {
+      state.cons = uint16_t(window_end - size);
+      backward_write(ring, SFEC_RING_CPL_CONS, state.cons, release);
+    } else {
+      state.prod = window_end;
+      backward_write(ring, SFEC_RING_DESC_PROD, state.prod, release);
+    }
+    wait_until([&] { return int16_t(uint16_t(state.fetch_next - window_end)) >= 0; }, 2000,
+               "the fetch up to the new limit");
+    wait_cycles(uniform(0, 10));
+    if (release >= 2 && fetch.log.size() > held + 1 &&
+        fetch.log[held + 1].present_cycle == fetch.release_cycle + 2) {
+      prompt++;
+    }
+
+    // Restore the index and run every descriptor
+    if (completion_index) {
+      state.cons = full_cons;
+      reg_write(ring_reg(ring, SFEC_RING_CPL_CONS), full_cons);
+    } else {
+      state.prod = full_prod;
+      reg_write(ring_reg(ring, SFEC_RING_DESC_PROD), full_prod);
+    }
+    drain({ring});
+    CHECK(state.fetch_next == full_prod, "ring %d fetched up to %u, posted up to %u", ring,
+          state.fetch_next, full_prod);
+  }
+
+  // A release inside the hold tests it only if the fetch issues in the cycle after its request
+  // is taken, as it does after the hold
+  CHECK(prompt >= 10, "next burst issued right after the release in only %u rounds", prompt);
+}
+
 void test_reset_in_traffic() {
   for (int trial = 0; trial < 3; trial++) {
     set_phase("reset in traffic");
@@ -1538,6 +1664,8 @@ int main(int argc, char** argv) {
   test_wrr({3, 1, 5, 2});
   test_wrr({0, 7, 2, 4});
   test_index_wrap();
+  test_backward_writes(false);
+  test_backward_writes(true);
   test_reset_in_traffic();
 
   top->final();
