@@ -1237,9 +1237,9 @@ Synthesis and timing. The worst slack is taken after the electrical repair of
      - +329 ps
      - ``make synth SFEC_TOP=sfec_harq``
    * - ``sfec_host``
-     - 22,212
-     - 4,038
-     - +809 ps
+     - 22,189
+     - 4,077
+     - +822.6 ps
      - ``make synth SFEC_TOP=sfec_host``
    * - ``sfec_tbcrc``
      - 81,217
@@ -1335,10 +1335,12 @@ Synthesis and timing. The worst slack is taken after the electrical repair of
   the slot buffer, half a cycle less the port budget. Paths out of those registers have
   +1,259.8 ps. Before the buffer was built of groups the engine gave +660.8 ps with
   39,481 cells.
-- The ``sfec_tbcrc_enc``, ``sfec_host``, ``sfec_ldenc`` and ``sfec_pfront`` figures are
-  from RTL that differs from the current tree only in bound checkers and in size checks
-  that the shipped build removes at elaboration. The ``sfec_tbcrc``, ``sfec_penc``,
-  ``sfec_harq``, ``sfec_ldrr`` and ``sfec_dma_read`` figures hold for the current tree.
+- The ``sfec_tbcrc_enc``, ``sfec_ldenc`` and ``sfec_pfront`` figures are from RTL that
+  differs from the current tree only in bound checkers and in size checks that the
+  shipped build removes at elaboration. The ``sfec_host``, ``sfec_tbcrc``,
+  ``sfec_penc``, ``sfec_harq``, ``sfec_ldrr`` and ``sfec_dma_read`` figures hold for the
+  current tree. The worst path of ``sfec_host`` is the ready of its completion inputs,
+  against the port budget.
 
 .. list-table::
    :header-rows: 1
@@ -1413,6 +1415,10 @@ repair, with no violating endpoint, on the same half-cycle path as the full-size
 top. The paths out of the falling-edge registers have
 +1,202.7 ps. Both gate-level runs read this netlist and pass (verification notes,
 Gate-level tests).
+
+Both top-level netlists and the gate-level runs predate two later changes to the
+host's fetch, the capped turn wait and the limit writes of the register block. Of the
+affected units only ``sfec_host`` has been synthesized again since (+822.6 ps).
 
 Flow settings
 ~~~~~~~~~~~~~
