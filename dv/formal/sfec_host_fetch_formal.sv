@@ -262,14 +262,6 @@ module sfec_host_fetch_formal
   // cycle and up to three cycles of waiting for its ring, and the ring's own limits take
   // two cycles to catch up. The count starts again at every burst of the ring and every
   // limit write, because such a write holds off the ring for two cycles.
-  typedef logic [7:0] wait_t;
-
-  function automatic wait_t turn_cycles(weight_t weight);
-    wait_t quota;
-    quota = (weight == '0) ? wait_t'(1) : wait_t'(weight);
-    return 4 * quota - 3;
-  endfunction
-
   logic                 could_issue;
   logic  [NumRings-1:0] eligible;
   wait_t [NumRings-1:0] waited_q;

@@ -261,20 +261,10 @@ module sfec_host_chk
   else $error("fetch request does not match the issued burst");
 
   // FETCH PROGRESS
-  // An eligible ring waits at most 2 + sum(4 * quota - 3) over the other rings of cycles in
-  // which the fetch could issue. Each other ring may take one turn first, and each burst of a
-  // turn costs its issue cycle and up to three cycles of waiting for its ring. The count starts
-  // again at every burst of the ring and every limit write, which holds the ring off for two
-  // cycles. A turn keeps the weight it started with, so the bound takes every
-  // ring's largest weight since reset.
-  typedef logic [7:0] wait_t;
-
-  function automatic wait_t turn_cycles(weight_t weight);
-    wait_t quota;
-    quota = (weight == '0) ? wait_t'(1) : wait_t'(weight);
-    return 4 * quota - 3;
-  endfunction
-
+  // An eligible ring waits at most 2 plus one turn of every other ring (turn_cycles), counted
+  // in cycles in which the fetch could issue. The count starts again at every burst of the
+  // ring and every limit write, which holds the ring off for two cycles. A turn keeps the
+  // weight it started with, so the bound takes every ring's largest weight since reset.
   weight_t [NumRings-1:0] weight_max_q;
 
   always_ff @(posedge clk) begin

@@ -34,6 +34,17 @@ package sfec_host_pkg;
     return mask;
   endfunction
 
+  // FETCH PROGRESS
+  // Cycles one turn can hold off another ring: each burst of the turn costs its issue
+  // cycle and up to three cycles of waiting for its ring. Used by the checkers only.
+  typedef logic [7:0] wait_t;
+
+  function automatic wait_t turn_cycles(weight_t weight);
+    wait_t quota;
+    quota = (weight == '0) ? wait_t'(1) : wait_t'(weight);
+    return 4 * quota - 3;
+  endfunction
+
   // First requester after the previous grant, in ring order
   function automatic ring_t round_robin(logic [NumRings-1:0] request, ring_t previous);
     ring_t choice;
