@@ -180,7 +180,8 @@ module sfec_host_regs
         RING_DESC_BASE_LO, RING_DESC_BASE_HI, RING_SIZE_LOG2, RING_CMD: begin
           limit_write[ring] = write_ring[ring];
         end
-        RING_CPL_BASE_LO, RING_CPL_BASE_HI, RING_CTRL, RING_STATUS, RING_DESC_CONS, RING_CPL_PROD: begin
+        RING_CPL_BASE_LO, RING_CPL_BASE_HI, RING_CTRL, RING_STATUS, RING_DESC_CONS,
+            RING_CPL_PROD: begin
           limit_write[ring] = 1'b0;
         end
         default: begin
