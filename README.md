@@ -124,13 +124,13 @@ block waits for room in the output buffer (interface specification, Global regis
 | Formal, host completion writes, FIFOs, planted fault M33 | proof | proved for traces of any length | `make formal-host_cpl`, `formal-fifo`, `formal-m33` |
 | Formal, descriptor fetch, DMA read order and progress, HARQ interlock | proof | bounded, 16, 14 and 12 cycles from reset, through a ring's wrap (fetch, one two-entry ring, 20 cycles), for fetch progress (three rings, 26 cycles) and the reuse of a slot-order entry (DMA read at two slots) | `make formal-host_fetch`, `formal-dma_read`, `formal-harq` |
 | Synthesis of every unit alone at the slow corner before placement | 3.0 ns | met, lowest slack +177.8 ps (`sfec_ldcore`, 384 lanes), `sfec_pscl` +468.4 ps with 652,893 cells | `make synth SFEC_TOP=<unit>` |
-| Synthesis of `sfec_top`, 384 lanes, the same corner | 3.0 ns | met, +473.2 ps on the mapped netlist and after electrical repair, 2,875,535 cells and 1,057 macros, 3 h 15 min of Yosys at 11.8 GB and 32 min of timing at 13.1 GB | `make synth` |
-| Synthesis of the reduced top of the gate-level runs (32 lanes, 16 processing elements per path, N up to 256), the same corner | 3.0 ns | met, +473.2 ps, 1,167,141 cells | `make synth SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` |
+| Synthesis of `sfec_top`, 384 lanes, the same corner, before the last host fetch changes | 3.0 ns | met, +473.2 ps on the mapped netlist and after electrical repair, 2,875,535 cells and 1,057 macros, 3 h 15 min of Yosys at 11.8 GB and 32 min of timing at 13.1 GB | `make synth` |
+| Synthesis of the reduced top of the gate-level runs (32 lanes, 16 processing elements per path, N up to 256), the same corner, before the same changes | 3.0 ns | met, +473.2 ps, 1,167,141 cells | `make synth SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` |
 | Layout of whole units, `sfec_host` and `sfec_tbcrc_enc` | every net routed, no router DRC, no negative slack at WC and BC | both clean | `make pnr SFEC_TOP=<unit>` |
 | Layout at reduced size, `sfec_ldcore` at 32 lanes | the same | clean, 51,608 cells and 30 macros, +456 / +53 ps at WC and +501 / +1 ps at BC (setup / hold), 1 h 12 min, 19.6 GB | `make pnr SFEC_TOP=sfec_ldcore SFEC_LANES=32` |
 | Layout in pieces, every other unit (`sfec_ldctl` at 32 lanes, `sfec_pscl` at 16 processing elements per path and N up to 256) | the same for every piece | `sfec_dma` complete (read and write engines clean, the read engine with +262 ps at WC after 21.7 GB of detailed routing) and `sfec_ldctl` complete (dispatch and engine controller clean). Also clean are three of five pieces of `sfec_ldrr` (transpose, align, read-out), the load of `sfec_ldenc`, the job control of `sfec_penc`, and three pieces of `sfec_pscl` (the lanes of one path, the sorter, the ordering). No other piece has been laid out | `make pnr` with the variables of the design notes |
 | Test `gate` on the RTL at 32 lanes, 16 processing elements per path and N up to 256, with a Z = 72 decode and an N = 512 polar decode that such a build rejects | model's results | 7 jobs pass in 2,190 cycles | `make test-top-reduced` in `make ci` |
-| Gate-level, reduced top of this tree (32 lanes, 16 processing elements per path, N up to 256), the seven-job case | test `gate` passes, every control output known from X | passes (7 jobs in 2,190 cycles, as on the RTL), passes (ID read back after 86 cycles) | `make gate-test`, `make gate-reset` with the sizes of the synthesis |
+| Gate-level, reduced top before the last host fetch changes (32 lanes, 16 processing elements per path, N up to 256), the seven-job case | test `gate` passes, every control output known from X | passes (7 jobs in 2,190 cycles, as on the RTL), passes (ID read back after 86 cycles) | `make gate-test`, `make gate-reset` with the sizes of the synthesis |
 | CI time on a clean clone, two cores (`taskset -c 0,1`), empty home folder, nothing else running on the 8-core machine | half an hour (aim) | 61 min 54 s, 178 of 178 targets passed, 123 processor-minutes (97.7 in the targets, the rest in the shared builds) | `.ci/run` |
 
 Every layout runs from the one `syn/config.mk` and `syn/constraint.sdc`. The
@@ -140,9 +140,10 @@ notes. `make bler` and `make bler-polar` run outside CI.
 
 ## Known issues
 
-- `make pnr` is not passed. Of the units laid out in pieces only `sfec_dma` and
-  `sfec_ldctl` are complete, and four planned pieces are 2% to 9% over 40,000 cells.
-  The 54,000-cell read engine of `sfec_dma` needed 21.7 GB, so such pieces run alone.
+- `make pnr` is not passed. Besides the whole units, `sfec_ldcore` at 32 lanes,
+  `sfec_dma` and `sfec_ldctl` are complete, and four planned pieces are 2% to 9% over
+  40,000 cells. The 54,000-cell read engine of `sfec_dma` needed 21.7 GB and the
+  decoder engine 19.6 GB, so such pieces run alone.
 - The half-cycle read address path of the grouped DMA read buffer has +114.6 ps before
   placement (`make synth SFEC_TOP=sfec_dma_read`), the least of any unit, and +262 ps
   at WC after layout. It is also the worst path of the full-size top, with +473.2 ps
@@ -155,7 +156,13 @@ notes. `make bler` and `make bler-polar` run outside CI.
   the synthesis of the whole reduced unit (+672.2 ps, `make synth SFEC_TOP=sfec_pscl
   SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8`), not after layout.
 - The full-size top has no gate-level run, because its netlist would need about 32 GB
-  in Icarus. The gate-level runs read the reduced top of the same tree.
+  in Icarus. The gate-level runs read the reduced top.
+- The synthesis of both tops and the gate-level runs predate the last two changes to the
+  host's fetch (the capped turn wait and the limit writes of the register block). Of
+  the affected units only `sfec_host` has been synthesized again (+822.6 ps).
+- A ring whose `DESC_PROD` or `CPL_CONS` software moves backwards every second cycle
+  is not fetched until those writes stop (interface specification, Arbitration). The
+  other rings go on.
 - The gate case fails a harness given the wrong Z limit or list-decoder size only for
   some wrong sizes (not for 64 lanes or 8 lanes per path on the 32, 16 and 256 build),
   and it cannot run on a build with N up to 128, because its polar decodes have N of
