@@ -1555,8 +1555,9 @@ more) and the store 21,182, so every piece stays below 40,000 cells.
 
 - Four pieces are 2% to 9% over 40,000 cells: the TB table, the two sizes of
   ``sfec_polar_build`` and ``sfec_pfront_recover`` without its table. Each is one
-  module with nothing left to cut, so a smaller piece needs a change to the RTL. By
-  the figures above their detailed routing will take about 14 GB. The rest of
+  module with nothing left to cut, so a smaller piece needs a change to the RTL. The
+  TB table routed whole in 13.5 GB (Layouts), so the other three are laid out whole
+  as well. The rest of
   ``sfec_tbcrc`` is 1% over and can give its write buffer (14,289 cells) a piece of
   its own.
 - ``sfec_ldcore`` at 32 lanes, its smallest size, is 16% over. It routed whole
@@ -1765,6 +1766,14 @@ The layouts so far, from ``make pnr-report`` over their build folders:
      - 0
      - 45 min, 4.8 GB
      - ``make pnr SFEC_TOP=sfec_pscl_order SFEC_PARAMETERS="Lanes 16"``
+   * - ``sfec_tbcrc_table`` (TB table of ``sfec_tbcrc``)
+     - 41,326, 5,489 um2
+     - every net routed, clean
+     - +518 / +58 ps
+     - +821 / +3 ps
+     - 0
+     - 1 h 1 min, 13.5 GB
+     - ``make pnr SFEC_TOP=sfec_tbcrc_table``
    * - ``sfec_ldcore``, 32 lanes
      - 51,608 and 30 macros, 14,225 um2
      - every net routed, clean
@@ -1791,7 +1800,9 @@ the same FIFO.
 the clock tree 2,505 endpoints missed hold, worst −42.6 ps, and the repair cleared them
 with 2,646 buffers. Detailed routing took 51 minutes and its peak of 19.6 GB, so this
 piece, like the read engine, must run alone. The cut into ``sfec_ldcore_cnu`` and the
-rest was not needed.
+rest was not needed. The TB table ran next with ``SFEC_CORES=4``, from its third
+minute beside the layout of ``sfec_harq_track`` with three threads. Its hold repair
+inserted 2,193 buffers, and detailed routing took 44 minutes.
 
 The first layout of ``sfec_dma_read``, with its read buffer in one plain RAM, stopped
 in clock-tree synthesis. After the clock tree, 8,040 endpoints missed hold, with a
