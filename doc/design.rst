@@ -1774,6 +1774,14 @@ The layouts so far, from ``make pnr-report`` over their build folders:
      - 0
      - 1 h 1 min, 13.5 GB
      - ``make pnr SFEC_TOP=sfec_tbcrc_table``
+   * - ``sfec_harq_track`` (interlock tracker of ``sfec_harq``)
+     - 22,239, 2,903 um2
+     - every net routed, clean
+     - +1,021 / +59 ps
+     - +1,094 / +4 ps
+     - 0
+     - 48 min, 7.7 GB
+     - ``make pnr SFEC_TOP=sfec_harq_track``
    * - ``sfec_ldcore``, 32 lanes
      - 51,608 and 30 macros, 14,225 um2
      - every net routed, clean
@@ -1802,7 +1810,9 @@ with 2,646 buffers. Detailed routing took 51 minutes and its peak of 19.6 GB, so
 piece, like the read engine, must run alone. The cut into ``sfec_ldcore_cnu`` and the
 rest was not needed. The TB table ran next with ``SFEC_CORES=4``, from its third
 minute beside the layout of ``sfec_harq_track`` with three threads. Its hold repair
-inserted 2,193 buffers, and detailed routing took 44 minutes.
+inserted 2,193 buffers, and detailed routing took 44 minutes. The tracker's hold
+repair inserted 666 buffers, and its detailed routing took 35 minutes, 25 of them
+beside that of the TB table, the two peaking together at about 20 GB.
 
 The first layout of ``sfec_dma_read``, with its read buffer in one plain RAM, stopped
 in clock-tree synthesis. After the clock tree, 8,040 endpoints missed hold, with a
