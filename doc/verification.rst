@@ -954,8 +954,8 @@ bounded proof (BMC) covers only traces of its depth from reset.
        older than the indices. Copies of the wrapper that leave the backward DESC_PROD
        or CPL_CONS moves out of the limit writes fail both BMCs in cycle 5, on DESC_CONS
        passing DESC_PROD and on a fetch past the completion window.
-       ``a_fetch_progress`` in
-       ``sfec_host_chk`` checks the same bound in every test that builds the host.
+       ``a_fetch_progress`` in ``sfec_host_chk`` checks the same bound in every test
+       that builds the host.
        Before the turn's wait was capped, the four-ring BMC failed in cycle 13. So did
        a two-ring BMC of a copy that allows at most one register write every second
        cycle, as ``sfec_host_regs`` does. Ring 1 kept its turn with quota left while
@@ -1462,7 +1462,8 @@ Test targets
        written with their own values. It fails when a ring that is eligible with no job
        in flight waits while the other rings fetch more than two turns each, or when no
        fetch comes for 2,000 cycles while a ring is eligible. ``+storm=0`` writes the
-       raises alone.
+       raises alone. When every register write held its ring off for two cycles, ring
+       3 was never fetched during its storm, and that led to the limit writes.
    * - ``test-pscl``
      - ``sfec_pscl`` alone, with the cycle target of the N = 1,024 codeword
    * - ``test-pscl-reduced``
