@@ -117,8 +117,8 @@ block waits for room in the output buffer (interface specification, Global regis
 | BLER 1e-2 gap of the bit-exact model to a floating-point SCL decoder with L = 8, UCI A = 12, 19, 300 (E = 64, 240, 1,000), 20,000 frames or 100 errors a point | 0.25 dB | +0.03, +0.01, +0.02 dB | `make bler-polar` |
 | LDPC encode, BG1 Z = 384, rate near 1/3 and near 0.9, doorbell to completion | | 1,222 and 618 cycles for one block, 627 and 292 per block in a four-block TB | `make test-top-enc-cycles` |
 | Polar encode, DCI AL 1 and AL 16, doorbell to completion | | 93 and 96 cycles for one job, 72 and 73 per job back to back | `make test-top-enc-cycles` |
-| Line coverage of the design over every test | 90% | 95.4% (2,967 of 3,109 points), lowest unit common 83.7% | `make coverage-check` in `make ci` |
-| Branch coverage over the same tests | 90% | 98.6% (2,115 of 2,146), lowest unit common 95.7% | `make coverage-check` in `make ci` |
+| Line coverage of the design over every test | 90% | 95.5% (2,989 of 3,131 points), lowest unit common 83.7% | `make coverage-check` in `make ci` |
+| Branch coverage over the same tests | 90% | 98.5% (2,116 of 2,148), lowest unit common 95.1% | `make coverage-check` in `make ci` |
 | Cover points of the test plan reached | all | 33 of 33 | `make coverage-check` in `make ci` |
 | Planted faults, M01 to M56 (M55 and M56 placed by hand, on the busy counters and the fetch's round robin) | caught, or proved equivalent, at most two waived | every row caught except M05, M06, M32 and M38 (proved equivalent by eqy), M33 (proved unobservable) and M18 and M30 (waived) | `make mutant-<id>` in `make ci` |
 | Formal, host completion writes, FIFOs, planted fault M33 | proof | proved for traces of any length | `make formal-host_cpl`, `formal-fifo`, `formal-m33` |
@@ -131,7 +131,7 @@ block waits for room in the output buffer (interface specification, Global regis
 | Layout in pieces, every other unit (`sfec_ldctl` at 32 lanes, `sfec_pscl` at 16 processing elements per path and N up to 256) | the same for every piece | `sfec_dma` complete (read and write engines clean, the read engine with +262 ps at WC after 21.7 GB of detailed routing) and `sfec_ldctl` complete (dispatch and engine controller clean). Also clean are the TB table of `sfec_tbcrc` (41,326 cells, 13.5 GB), the interlock tracker of `sfec_harq`, three of five pieces of `sfec_ldrr` (transpose, align, read-out), the load of `sfec_ldenc`, the job control of `sfec_penc`, and three pieces of `sfec_pscl` (the lanes of one path, the sorter, the ordering). No other piece has been laid out | `make pnr` with the variables of the design notes |
 | Test `gate` on the RTL at 32 lanes, 16 processing elements per path and N up to 256, with a Z = 72 decode and an N = 512 polar decode that such a build rejects | model's results | 7 jobs pass in 2,190 cycles | `make test-top-reduced` in `make ci` |
 | Gate-level, reduced top before the last host fetch changes (32 lanes, 16 processing elements per path, N up to 256), the seven-job case | test `gate` passes, every control output known from X | passes (7 jobs in 2,190 cycles, as on the RTL), passes (ID read back after 86 cycles) | `make gate-test`, `make gate-reset` with the sizes of the synthesis |
-| CI time on a clean clone, two cores (`taskset -c 0,1`), empty home folder, nothing else running on the 8-core machine | half an hour (aim) | 61 min 54 s, 178 of 178 targets passed, 123 processor-minutes (97.7 in the targets, the rest in the shared builds) | `.ci/run` |
+| CI time on a clean clone, two cores (`taskset -c 0,1`), empty home folder, nothing else running on the 8-core machine | half an hour (aim) | 34 min 21 s, 180 of 180 targets passed, 55.2 processor-minutes in the targets, load average 0.01 at the start | `.ci/run` |
 
 Every layout runs from the one `syn/config.mk` and `syn/constraint.sdc`. The
 synthesis and layout figures are detailed in the design notes (Synthesis and layout
@@ -177,12 +177,9 @@ notes. `make bler` and `make bler-polar` run outside CI.
   rings. The bound checkers check the same properties in simulation.
 - That `sfec_harq` takes the pack data only with its valid is argued, not proved, in
   the M33 proof. M44 does not show at the ports and is caught by an assertion only.
-- CI is over the half hour that the requirements aim at: 61 min 54 s on two cores. The
-  largest items are `make formal-dma_read` (about 580 processor-seconds, most of it
-  in its four-slot BMC and covers), planted fault M55 (492, of which about 290 went to
-  recompiling the whole top), the build of the full top (about 490) and `make
-  elab` (203). The run was measured before the top harness kept the busy flags public,
-  which leaves M55 one file to recompile, and that change has not been timed in CI.
+- CI takes 34 min 21 s on two cores, 4 min 21 s over the half hour aimed at. Besides
+  the shared builds, the largest targets are `make formal-dma_read` (291
+  processor-seconds), `make elab` (130) and `make formal-host_fetch` (110).
 - The BG2 R = 0.9 gap meets the 0.25 dB target on the point estimate only, because the
   target lies within one standard deviation.
 - A combining job on another region, rung before a job that sets the HARQ sticky flag
