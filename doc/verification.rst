@@ -960,8 +960,9 @@ bounded proof (BMC) covers only traces of its depth from reset.
        a two-ring BMC of a copy that allows at most one register write every second
        cycle, as ``sfec_host_regs`` does. Ring 1 kept its turn with quota left while
        writes to its registers held its ``hold_q`` at 2 and 1, and ring 0 waited past
-       its bound of 7. ``make formal-host_fetch`` took 110 processor-seconds in CI, against
-       38 without the progress property, its task and the backward moves.
+       its bound of 7. ``make formal-host_fetch`` took 110 processor-seconds in CI. Without
+       the progress property, its task and the backward moves it took 38 here outside
+       CI.
    * - ``formal-dma_read``
      - ``sfec_dma_read`` with two clients and four slots, and again with two slots
        and no floor for the second client, so that the first can hold both. The
