@@ -1437,6 +1437,9 @@ units not yet laid out it fails on their missing reports.
   that the repair had left at zero.
 - ``SFEC_CORES`` sets the flow's thread count. Detailed routing of ``sfec_host``
   peaked at 9.7 GB with 4 threads, as with 8.
+- Port pins may take every track (``PLACE_PINS_ARGS``), because the interface ports of
+  ``sfec_host`` outnumber the pin positions at the default spacing of two tracks. A
+  piece can set the variable on the command line of ``make pnr``.
 
 Layout pieces
 ~~~~~~~~~~~~~
@@ -1556,8 +1559,8 @@ more) and the store 21,182, so every piece stays below 40,000 cells.
 - Four pieces are 2% to 9% over 40,000 cells: the TB table, the two sizes of
   ``sfec_polar_build`` and ``sfec_pfront_recover`` without its table. Each is one
   module with nothing left to cut, so a smaller piece needs a change to the RTL. The
-  TB table routed whole in 13.5 GB (Layouts), so the other three are laid out whole
-  as well. The rest of
+  TB table routed whole in 13.5 GB and ``sfec_polar_build`` at the sizes of
+  ``sfec_pfront`` in 16.5 GB (Layouts), so the other two are laid out whole as well. The rest of
   ``sfec_tbcrc`` is 1% over and can give its write buffer (14,289 cells) a piece of
   its own.
 - ``sfec_ldcore`` at 32 lanes, its smallest size, is 16% over. It routed whole
@@ -1790,6 +1793,38 @@ The layouts so far, from ``make pnr-report`` over their build folders:
      - 0
      - 1 h 12 min, 19.6 GB
      - ``make pnr SFEC_TOP=sfec_ldcore SFEC_LANES=32``
+   * - ``sfec_polar_build`` at the sizes of ``sfec_pfront``
+     - 43,297, 5,143 um2
+     - every net routed, clean
+     - +1,051 / +58 ps
+     - +1,781 / +4 ps
+     - 0
+     - 1 h 35 min, 16.5 GB
+     - ``make pnr SFEC_TOP=sfec_polar_build``
+   * - ``sfec_ldcore_shifter``, one bit wide (shifter of ``sfec_ldenc_code``)
+     - 19,067, 2,185 um2
+     - every net routed, clean
+     - +1,277 / +129 ps
+     - +1,700 / +40 ps
+     - 0
+     - 36 min, 6.6 GB
+     - ``make pnr SFEC_TOP=sfec_ldcore_shifter SFEC_PARAMETERS="Width 1"``
+   * - ``sfec_ram_1r1w``, 15 bits by 256 (column table of ``sfec_pfront_recover``)
+     - 24,736, 3,222 um2
+     - every net routed, clean
+     - +1,162 / +70 ps
+     - +1,576 / +8 ps
+     - 0
+     - 52 min, 7.3 GB
+     - ``make pnr SFEC_TOP=sfec_ram_1r1w SFEC_PARAMETERS="Width 15 Depth 256"``
+   * - ``sfec_ldenc_out``, first layout
+     - 22,551, 3,036 um2
+     - every net routed, 2 router DRC violations
+     - +830 / +59 ps
+     - +1,077 / +2 ps
+     - 2
+     - 47 min, 7.6 GB
+     - ``make pnr SFEC_TOP=sfec_ldenc_out``
 
 The clean layouts ran from ``syn/config.mk`` and ``syn/constraint.sdc`` of the current
 tree, ``sfec_host``, ``sfec_tbcrc_enc`` and ``sfec_ldctl_engine`` with
@@ -1813,6 +1848,22 @@ minute beside the layout of ``sfec_harq_track`` with three threads. Its hold rep
 inserted 2,193 buffers, and detailed routing took 44 minutes. The tracker's hold
 repair inserted 666 buffers, and its detailed routing took 35 minutes, 25 of them
 beside that of the TB table, the two peaking together at about 20 GB.
+
+``sfec_polar_build`` ran with ``SFEC_CORES=5``. Detailed routing left 31,951
+violations after its first pass, against 9,390 for the TB table, and took 1 hour
+8 minutes at a peak of 16.5 GB. The shifter and ``sfec_ldenc_out`` ran beside it with
+three threads each until memory ran short in detailed routing, were stopped there and
+restarted at that step after the build's layout had ended, beside the column table
+with two threads. The times in the table leave out the stopped steps.
+
+The first layout of ``sfec_ldenc_out`` meets timing at both corners, but two
+metal-spacing violations on M5 remain at the bottom die edge, between the clock pin
+and the port pins on the tracks either side of it. Clock-tree synthesis routes the
+clock with a non-default rule of 48 nm spacing on M5, twice that of a signal, and the
+pin placement lets pins take every track (Flow settings). This piece has only 1,034
+ports on an 87 um die, so its second layout will keep the pins two tracks apart
+(``PLACE_PINS_ARGS="-min_distance 2 -min_distance_in_tracks"``). That layout has not
+run yet.
 
 The first layout of ``sfec_dma_read``, with its read buffer in one plain RAM, stopped
 in clock-tree synthesis. After the clock tree, 8,040 endpoints missed hold, with a
