@@ -1559,8 +1559,9 @@ more) and the store 21,182, so every piece stays below 40,000 cells.
 - Four pieces are 2% to 9% over 40,000 cells: the TB table, the two sizes of
   ``sfec_polar_build`` and ``sfec_pfront_recover`` without its table. Each is one
   module with nothing left to cut, so a smaller piece needs a change to the RTL. The
-  TB table routed whole in 13.5 GB and ``sfec_polar_build`` at the sizes of
-  ``sfec_pfront`` in 16.5 GB (Layouts), so the other two are laid out whole as well. The rest of
+  TB table routed whole in 13.5 GB, ``sfec_polar_build`` at the sizes of
+  ``sfec_pfront`` in 16.5 GB and ``sfec_pfront_recover`` without its table in 14.9 GB
+  (Layouts), so the smaller size of ``sfec_polar_build`` is laid out whole as well. The rest of
   ``sfec_tbcrc`` is 1% over and can give its write buffer (14,289 cells) a piece of
   its own.
 - ``sfec_ldcore`` at 32 lanes, its smallest size, is 16% over. It routed whole
@@ -1817,6 +1818,14 @@ The layouts so far, from ``make pnr-report`` over their build folders:
      - 0
      - 52 min, 7.3 GB
      - ``make pnr SFEC_TOP=sfec_ram_1r1w SFEC_PARAMETERS="Width 15 Depth 256"``
+   * - ``sfec_pfront_recover`` without its column table
+     - 50,577, 6,268 um2
+     - every net routed, clean
+     - +292 / +59 ps
+     - +752 / +3 ps
+     - 0
+     - 1 h 0 min, 14.9 GB
+     - ``make pnr SFEC_TOP=sfec_pfront_recover SFEC_CUT=u_columns``
    * - ``sfec_ldenc_out``, first layout
      - 22,551, 3,036 um2
      - every net routed, 2 router DRC violations
@@ -1855,6 +1864,10 @@ violations after its first pass, against 9,390 for the TB table, and took 1 hour
 three threads each until memory ran short in detailed routing, were stopped there and
 restarted at that step after the build's layout had ended, beside the column table
 with two threads. The times in the table leave out the stopped steps.
+``sfec_pfront_recover`` without its column table was stopped in the same way in its
+first detailed routing and ran again from that step with ``SFEC_CORES=6``. Its time
+includes 7 minutes in which the router was held to leave memory for the column
+table. Detailed routing peaked at 14.9 GB.
 
 The first layout of ``sfec_ldenc_out`` meets timing at both corners, but two
 metal-spacing violations on M5 remain at the bottom die edge, between the clock pin
