@@ -1834,6 +1834,15 @@ The layouts so far, from ``make pnr-report`` over their build folders:
      - 2
      - 47 min, 7.6 GB
      - ``make pnr SFEC_TOP=sfec_ldenc_out``
+   * - ``sfec_ldenc_out``, second layout, pins two tracks apart
+     - 22,533, 3,032 um2
+     - every net routed, clean
+     - +920 / +58 ps
+     - +1,077 / +2 ps
+     - 0
+     - 52 min, 7.4 GB
+     - ``make pnr SFEC_TOP=sfec_ldenc_out PLACE_PINS_ARGS="-min_distance 2
+       -min_distance_in_tracks"``
 
 The clean layouts ran from ``syn/config.mk`` and ``syn/constraint.sdc`` of the current
 tree, ``sfec_host``, ``sfec_tbcrc_enc`` and ``sfec_ldctl_engine`` with
@@ -1874,9 +1883,10 @@ metal-spacing violations on M5 remain at the bottom die edge, between the clock 
 and the port pins on the tracks either side of it. Clock-tree synthesis routes the
 clock with a non-default rule of 48 nm spacing on M5, twice that of a signal, and the
 pin placement lets pins take every track (Flow settings). This piece has only 1,034
-ports on an 87 um die, so its second layout will keep the pins two tracks apart
-(``PLACE_PINS_ARGS="-min_distance 2 -min_distance_in_tracks"``). That layout has not
-run yet.
+ports on an 87 um die, so its second layout kept the pins two tracks apart
+(``PLACE_PINS_ARGS="-min_distance 2 -min_distance_in_tracks"``) from the pin placement
+on, and is clean. A piece laid out later whose clock pin lands between two neighbours
+can take the same setting where its ports fit.
 
 The first layout of ``sfec_dma_read``, with its read buffer in one plain RAM, stopped
 in clock-tree synthesis. After the clock tree, 8,040 endpoints missed hold, with a
