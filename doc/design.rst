@@ -1826,6 +1826,14 @@ The layouts so far, from ``make pnr-report`` over their build folders:
      - 0
      - 1 h 0 min, 14.9 GB
      - ``make pnr SFEC_TOP=sfec_pfront_recover SFEC_CUT=u_columns``
+   * - ``sfec_pscl_load`` at 16 lanes and N up to 256
+     - 30,348, 4,064 um2
+     - every net routed, clean
+     - +218 / +59 ps
+     - +694 / +4 ps
+     - 0
+     - 49 min, 9.3 GB
+     - ``make pnr SFEC_TOP=sfec_pscl_load SFEC_PARAMETERS="Lanes 16 MaxLog2N 8"``
    * - ``sfec_ldenc_out``, first layout
      - 22,551, 3,036 um2
      - every net routed, 2 router DRC violations
@@ -1876,7 +1884,9 @@ with two threads. The times in the table leave out the stopped steps.
 ``sfec_pfront_recover`` without its column table was stopped in the same way in its
 first detailed routing and ran again from that step with ``SFEC_CORES=6``. Its time
 includes 7 minutes in which the router was held to leave memory for the column
-table. Detailed routing peaked at 14.9 GB.
+table. Detailed routing peaked at 14.9 GB. The second layout of ``sfec_ldenc_out`` and
+that of ``sfec_pscl_load`` ran with three threads each and were held for 2 minutes at
+the start of detailed routing for the same reason, which their times include.
 
 The first layout of ``sfec_ldenc_out`` meets timing at both corners, but two
 metal-spacing violations on M5 remain at the bottom die edge, between the clock pin

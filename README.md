@@ -128,7 +128,7 @@ block waits for room in the output buffer (interface specification, Global regis
 | Synthesis of the reduced top of the gate-level runs (32 lanes, 16 processing elements per path, N up to 256), the same corner, before the same changes | 3.0 ns | met, +473.2 ps, 1,167,141 cells | `make synth SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` |
 | Layout of whole units, `sfec_host` and `sfec_tbcrc_enc` | every net routed, no router DRC, no negative slack at WC and BC | both clean | `make pnr SFEC_TOP=<unit>` |
 | Layout at reduced size, `sfec_ldcore` at 32 lanes | the same | clean, 51,608 cells and 30 macros, +456 / +53 ps at WC and +501 / +1 ps at BC (setup / hold), 1 h 12 min, 19.6 GB | `make pnr SFEC_TOP=sfec_ldcore SFEC_LANES=32` |
-| Layout in pieces, every other unit (`sfec_ldctl` at 32 lanes, `sfec_pscl` at 16 processing elements per path and N up to 256) | the same for every piece | `sfec_dma` complete (read and write engines clean, the read engine with +262 ps at WC after 21.7 GB of detailed routing) and `sfec_ldctl` complete (dispatch and engine controller clean). Also clean are the TB table of `sfec_tbcrc` (41,326 cells, 13.5 GB), the interlock tracker of `sfec_harq`, three of five pieces of `sfec_ldrr` (transpose, align, read-out), the load, the shifter and the output of `sfec_ldenc` (the output with its pins two tracks apart), `sfec_polar_build`, the recovery without its column table and the column table of `sfec_pfront` (43,297 and 50,577 cells, 16.5 and 14.9 GB), the job control of `sfec_penc`, and three pieces of `sfec_pscl` (the lanes of one path, the sorter, the ordering). No other piece has been laid out | `make pnr` with the variables of the design notes |
+| Layout in pieces, every other unit (`sfec_ldctl` at 32 lanes, `sfec_pscl` at 16 processing elements per path and N up to 256) | the same for every piece | `sfec_dma` complete (read and write engines clean, the read engine with +262 ps at WC after 21.7 GB of detailed routing) and `sfec_ldctl` complete (dispatch and engine controller clean). Also clean are the TB table of `sfec_tbcrc` (41,326 cells, 13.5 GB), the interlock tracker of `sfec_harq`, three of five pieces of `sfec_ldrr` (transpose, align, read-out), the load, the shifter and the output of `sfec_ldenc` (the output with its pins two tracks apart), `sfec_polar_build`, the recovery without its column table and the column table of `sfec_pfront` (43,297 and 50,577 cells, 16.5 and 14.9 GB), the job control of `sfec_penc`, and four pieces of `sfec_pscl` (the lanes of one path, the sorter, the load, the ordering). No other piece has been laid out | `make pnr` with the variables of the design notes |
 | Test `gate` on the RTL at 32 lanes, 16 processing elements per path and N up to 256, with a Z = 72 decode and an N = 512 polar decode that such a build rejects | model's results | 7 jobs pass in 2,190 cycles | `make test-top-reduced` in `make ci` |
 | Gate-level, reduced top before the last host fetch changes (32 lanes, 16 processing elements per path, N up to 256), the seven-job case | test `gate` passes, every control output known from X | passes (7 jobs in 2,190 cycles, as on the RTL), passes (ID read back after 86 cycles) | `make gate-test`, `make gate-reset` with the sizes of the synthesis |
 | CI time on a clean clone, two cores (`taskset -c 0,1`), empty home folder, nothing else running on the 8-core machine | half an hour (aim) | 34 min 21 s, 180 of 180 targets passed, 55.2 processor-minutes in the targets, load average 0.01 at the start | `.ci/run` |
