@@ -1886,7 +1886,8 @@ first detailed routing and ran again from that step with ``SFEC_CORES=6``. Its t
 includes 7 minutes in which the router was held to leave memory for the column
 table. Detailed routing peaked at 14.9 GB. The second layout of ``sfec_ldenc_out`` and
 that of ``sfec_pscl_load`` ran with three threads each and were held for 2 minutes at
-the start of detailed routing for the same reason, which their times include.
+the start of detailed routing until that of the recovery had ended. Their times
+include the hold.
 
 The first layout of ``sfec_ldenc_out`` meets timing at both corners, but two
 metal-spacing violations on M5 remain at the bottom die edge, between the clock pin
