@@ -233,8 +233,9 @@ sfec_tbcrc
   of TB bits after the block. The multiplier is a 21-stage pipeline in which stage i
   applies the constant XOR matrix of x^(2^i) when bit i of n is set, so it takes one
   block a cycle. Only a segmented TB has n > 0, and it always carries CRC24A.
-- Write buffer (``sfec_tbcrc_wbuf``). It has a 32-beat store, a 16-entry burst
-  queue and a 4-entry write queue. Bursts close at 16 beats, at a 4 KB page end or at the
+- Write buffer (``sfec_tbcrc_wbuf``). It has a 32-beat store of two RAM groups
+  (``sfec_ram_1r1w_group``, 256 bits each), a 16-entry burst queue and a 4-entry write
+  queue. Bursts close at 16 beats, at a 4 KB page end or at the
   block's end, and an AW is offered only for a complete burst. Bursts of a job in
   error are dropped and their beats skipped. ``room`` keeps a margin of six beats
   for those still in the desegmentation pipeline.
@@ -1115,8 +1116,8 @@ words at 384 lanes.
      - 1 x 385 x 32
      - fakeregfile_32x46, 9
    * - payload store (``sfec_tbcrc_wbuf``)
-     - 1 x 512 x 32
-     - fakeregfile_64x64, 8
+     - 2 (column groups) x 256 x 32
+     - fakeregfile_64x64, 4
    * - LLR beat buffer (``sfec_ldrr``, RAM FIFO)
      - 1 x 385 x 128
      - fakeregfile_128x64, 7
@@ -1241,10 +1242,10 @@ Synthesis and timing. The worst slack is taken after the electrical repair of
      - 4,077
      - +822.6 ps
      - ``make synth SFEC_TOP=sfec_host``
-   * - ``sfec_tbcrc``
-     - 81,217
-     - 13,172
-     - +1,129 ps
+   * - ``sfec_tbcrc``, with the payload store in RAM groups
+     - 81,631
+     - 13,356
+     - +953.5 ps (the planner's divider)
      - ``make synth SFEC_TOP=sfec_tbcrc``
    * - encode side of ``sfec_tbcrc`` (``sfec_tbcrc_enc``)
      - 27,448

@@ -24,6 +24,8 @@ module sfec_tbcrc_wbuf
 
   localparam int unsigned Depth = 2 * MaxBurstBeats;
   localparam int unsigned PointerWidth = $clog2(Depth);
+  localparam int unsigned StoreGroups = 2;
+  localparam int unsigned StoreGroupWidth = DataWidth / StoreGroups;
   localparam int unsigned BurstQueueDepth = 16;
   localparam int unsigned BurstCountWidth = $clog2(BurstQueueDepth + 1);
   localparam int unsigned WriteQueueDepth = 4;
@@ -67,18 +69,23 @@ module sfec_tbcrc_wbuf
 
   assign used = write_pointer_q - read_pointer_q;
 
-  sfec_ram_1r1w #(
-      .Width(DataWidth),
-      .Depth(Depth)
-  ) u_store (
-      .clk  (clk),
-      .we   (beat_valid),
-      .waddr(write_pointer_q[PointerWidth-1:0]),
-      .wdata(beat.data),
-      .re   (ram_read),
-      .raddr(read_pointer_q[PointerWidth-1:0]),
-      .rdata(ram_data)
-  );
+  // Two RAM groups of four tiles, so that the macro inputs are registered beside their
+  // tiles and no flop drives the tiles of more than one group.
+  for (genvar group = 0; group < StoreGroups; group++) begin : g_store
+    sfec_ram_1r1w_group #(
+        .Width(StoreGroupWidth),
+        .Depth(Depth)
+    ) u_group (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .write_enable (beat_valid),
+        .write_address(write_pointer_q[PointerWidth-1:0]),
+        .write_data   (beat.data[group*StoreGroupWidth+:StoreGroupWidth]),
+        .read_enable  (ram_read),
+        .read_address (read_pointer_q[PointerWidth-1:0]),
+        .read_data    (ram_data[group*StoreGroupWidth+:StoreGroupWidth])
+    );
+  end
 
   // BURST FORMING
   logic                             open_q;
