@@ -1097,9 +1097,11 @@ RAMs
 ----
 
 The RAMs of this build are ``sfec_ram_1r1w`` instances on fakeregfile macros (a
-fakeregfile_128x64 holds 128 words of 64 bits), with two exceptions. The polar LLR
-store is an ``sfec_ram_1p`` on fakeram7 macros, because its fetch and its walk never
-overlap. The quarter arrays of the hard-decision output are below the wrapper's limit
+fakeregfile_128x64 holds 128 words of 64 bits), with three exceptions. The polar LLR
+store and the two codeword banks of the LDPC encoder are ``sfec_ram_1p`` instances on
+fakeram7 macros, because their writes and reads never overlap. Both are built as
+``sfec_ram_1p_group``, which registers every macro input on the falling edge beside
+the tiles as ``sfec_ram_1r1w_group`` does (Group RAMs under ``sfec_ldcore``). The quarter arrays of the hard-decision output are below the wrapper's limit
 of 4,096 bits and are built from flops. The table gives width in bits and depth in
 words at 384 lanes.
 
@@ -1145,6 +1147,9 @@ words at 384 lanes.
    * - polar LLR store (``sfec_pfront_fetch``)
      - 1 x 384 x 512, and one beat in flops
      - fakeram7_256x256, 4
+   * - codeword banks (``sfec_ldenc``)
+     - 2 x 384 x 68
+     - fakeram7_128x64, 6
 
 The lane count is the parameter ``Lanes`` of ``sfec_top``, ``sfec_ldctl`` and
 ``sfec_ldcore``, so that layout can run at a reduced size. It scales the engine RAMs,

@@ -3,6 +3,7 @@ rtl/common/sfec_ram_1r1w.sv
 rtl/common/sfec_ram_1r1w_group.sv
 rtl/common/sfec_ram_1r1w_grouped.sv
 rtl/common/sfec_ram_1p.sv
+rtl/common/sfec_ram_1p_group.sv
 rtl/common/sfec_fifo.sv
 rtl/common/sfec_ram_fifo.sv
 rtl/common/sfec_skid.sv
@@ -17,3 +18,4 @@ rtl/common/sfec_dma_client_wr_chk.sv
 rtl/common/sfec_fifo_chk.sv
 rtl/common/sfec_skid_chk.sv
 rtl/common/sfec_ram_1r1w_group_chk.sv
+rtl/common/sfec_ram_1p_group_chk.sv

@@ -190,16 +190,17 @@ module sfec_ldenc
       end
     end
 
-    sfec_ram_1p #(
+    sfec_ram_1p_group #(
         .Width(NumLanes),
         .Depth(EncColumns)
     ) u_ram (
-        .clk  (clk),
-        .en   (en),
-        .we   (we),
-        .addr (column),
-        .wdata(wdata),
-        .rdata(bank_rdata[bank])
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .enable      (en),
+        .write_enable(we),
+        .address     (column),
+        .write_data  (wdata),
+        .read_data   (bank_rdata[bank])
     );
   end
 

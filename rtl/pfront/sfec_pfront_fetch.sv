@@ -138,16 +138,17 @@ module sfec_pfront_fetch
 
   assign spill_write = response && (received_q == StoreAddrWidth'(RamBeats));
 
-  sfec_ram_1p #(
+  sfec_ram_1p_group #(
       .Width($bits(store_word_t)),
       .Depth(RamBeats)
   ) u_store (
-      .clk  (clk),
-      .en   ((response && !spill_write) || read),
-      .we   (response && !spill_write),
-      .addr (response ? received_q[RamAddrWidth-1:0] : read_addr[RamAddrWidth-1:0]),
-      .wdata($bits(store_word_t)'(response_word)),
-      .rdata(ram_data)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .enable      ((response && !spill_write) || read),
+      .write_enable(response && !spill_write),
+      .address     (response ? received_q[RamAddrWidth-1:0] : read_addr[RamAddrWidth-1:0]),
+      .write_data  ($bits(store_word_t)'(response_word)),
+      .read_data   (ram_data)
   );
 
   always_ff @(posedge clk) begin
