@@ -1099,9 +1099,12 @@ RAMs
 The RAMs of this build are ``sfec_ram_1r1w`` instances on fakeregfile macros (a
 fakeregfile_128x64 holds 128 words of 64 bits), with three exceptions. The polar LLR
 store and the two codeword banks of the LDPC encoder are ``sfec_ram_1p`` instances on
-fakeram7 macros, because their writes and reads never overlap. Both are built as
-``sfec_ram_1p_group``, which registers every macro input on the falling edge beside
-the tiles as ``sfec_ram_1r1w_group`` does (Group RAMs under ``sfec_ldcore``). The quarter arrays of the hard-decision output are below the wrapper's limit
+fakeram7 macros, because their writes and reads never overlap. The polar LLR store is
+built as ``sfec_ram_1p_group``, which registers every macro input on the falling edge
+beside the tiles as ``sfec_ram_1r1w_group`` does (Group RAMs under ``sfec_ldcore``).
+The codeword banks are not, because their enable comes from the serializer's column
+walk and would keep only +207.5 ps of its half cycle before placement (``make synth
+SFEC_TOP=sfec_ldenc`` with the banks in groups). The quarter arrays of the hard-decision output are below the wrapper's limit
 of 4,096 bits and are built from flops. The table gives width in bits and depth in
 words at 384 lanes.
 
@@ -1282,10 +1285,10 @@ Synthesis and timing. The worst slack is taken after the electrical repair of
      - 22,771
      - +927 ps
      - ``make synth SFEC_TOP=sfec_ldenc``
-   * - ``sfec_pfront``
-     - 133,247
-     - 28,122
-     - +1,297 ps
+   * - ``sfec_pfront``, with the polar LLR store in a RAM group
+     - 133,547
+     - 28,447
+     - +268.6 ps (the half cycle from the LLR read response to the store's enable)
      - ``make synth SFEC_TOP=sfec_pfront``
    * - ``sfec_penc``
      - 84,913

@@ -190,17 +190,16 @@ module sfec_ldenc
       end
     end
 
-    sfec_ram_1p_group #(
+    sfec_ram_1p #(
         .Width(NumLanes),
         .Depth(EncColumns)
     ) u_ram (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .enable      (en),
-        .write_enable(we),
-        .address     (column),
-        .write_data  (wdata),
-        .read_data   (bank_rdata[bank])
+        .clk  (clk),
+        .en   (en),
+        .we   (we),
+        .addr (column),
+        .wdata(wdata),
+        .rdata(bank_rdata[bank])
     );
   end
 
