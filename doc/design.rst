@@ -233,8 +233,8 @@ sfec_tbcrc
   of TB bits after the block. The multiplier is a 21-stage pipeline in which stage i
   applies the constant XOR matrix of x^(2^i) when bit i of n is set, so it takes one
   block a cycle. Only a segmented TB has n > 0, and it always carries CRC24A.
-- Write buffer (``sfec_tbcrc_wbuf``). It has a 32-beat store of two RAM groups
-  (``sfec_ram_1r1w_group``, 256 bits each), a 16-entry burst queue and a 4-entry write
+- Write buffer (``sfec_tbcrc_wbuf``). It has a 32-beat store in two RAM groups
+  of 256 bits (``sfec_ram_1r1w_grouped``), a 16-entry burst queue and a 4-entry write
   queue. Bursts close at 16 beats, at a 4 KB page end or at the
   block's end, and an AW is offered only for a complete burst. Bursts of a job in
   error are dropped and their beats skipped. ``room`` keeps a margin of six beats
@@ -1251,8 +1251,8 @@ Synthesis and timing. The worst slack is taken after the electrical repair of
      - +822.6 ps
      - ``make synth SFEC_TOP=sfec_host``
    * - ``sfec_tbcrc``, with the payload store in RAM groups
-     - 81,631
-     - 13,356
+     - 82,183
+     - 13,422
      - +953.5 ps (the planner's divider)
      - ``make synth SFEC_TOP=sfec_tbcrc``
    * - encode side of ``sfec_tbcrc`` (``sfec_tbcrc_enc``)

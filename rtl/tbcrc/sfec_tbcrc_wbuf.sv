@@ -24,8 +24,6 @@ module sfec_tbcrc_wbuf
 
   localparam int unsigned Depth = 2 * MaxBurstBeats;
   localparam int unsigned PointerWidth = $clog2(Depth);
-  localparam int unsigned StoreGroups = 2;
-  localparam int unsigned StoreGroupWidth = DataWidth / StoreGroups;
   localparam int unsigned BurstQueueDepth = 16;
   localparam int unsigned BurstCountWidth = $clog2(BurstQueueDepth + 1);
   localparam int unsigned WriteQueueDepth = 4;
@@ -71,21 +69,20 @@ module sfec_tbcrc_wbuf
 
   // Two RAM groups of four tiles, so that the macro inputs are registered beside their
   // tiles and no flop drives the tiles of more than one group.
-  for (genvar group = 0; group < StoreGroups; group++) begin : g_store
-    sfec_ram_1r1w_group #(
-        .Width(StoreGroupWidth),
-        .Depth(Depth)
-    ) u_group (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .write_enable (beat_valid),
-        .write_address(write_pointer_q[PointerWidth-1:0]),
-        .write_data   (beat.data[group*StoreGroupWidth+:StoreGroupWidth]),
-        .read_enable  (ram_read),
-        .read_address (read_pointer_q[PointerWidth-1:0]),
-        .read_data    (ram_data[group*StoreGroupWidth+:StoreGroupWidth])
-    );
-  end
+  sfec_ram_1r1w_grouped #(
+      .Width     (DataWidth),
+      .Depth     (Depth),
+      .GroupWidth(DataWidth / 2)
+  ) u_store (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (beat_valid),
+      .waddr(write_pointer_q[PointerWidth-1:0]),
+      .wdata(beat.data),
+      .re   (ram_read),
+      .raddr(read_pointer_q[PointerWidth-1:0]),
+      .rdata(ram_data)
+  );
 
   // BURST FORMING
   logic                             open_q;
