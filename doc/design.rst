@@ -1556,7 +1556,7 @@ more) and the store 21,182, so every piece stays below 40,000 cells.
        16 MaxLog2N 8"`` and likewise for ``sfec_pscl_load``,
        ``SFEC_TOP=sfec_pscl_order SFEC_PARAMETERS="Lanes 16"``, ``SFEC_TOP=sfec_pscl
        SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8 SFEC_CUT="sfec_pscl_llr sfec_pscl_paths
-       sfec_pscl_beta sfec_pscl_load sfec_pscl_order"``
+       sfec_pscl_beta sfec_pscl_load sfec_pscl_order" CORE_UTILIZATION=20``
    * - ``sfec_penc``
      - ``sfec_polar_build`` at this unit's sizes, ``sfec_penc_code`` without it, and
        the unit without ``sfec_penc_code`` (job control, result writer)
@@ -1860,6 +1860,68 @@ The layouts so far, from ``make pnr-report`` over their build folders:
      - 52 min, 7.4 GB
      - ``make pnr SFEC_TOP=sfec_ldenc_out PLACE_PINS_ARGS="-min_distance 2
        -min_distance_in_tracks"``
+   * - ``sfec_ldrr_store`` (accumulation store of ``sfec_ldrr``)
+     - 30,014 and 48 macros, 16,674 um2
+     - every net routed, clean
+     - +96 / +76 ps
+     - +530 / +12 ps
+     - 0
+     - 1 h 2 min, 17.4 GB
+     - ``make pnr SFEC_TOP=sfec_ldrr_store``
+   * - ``sfec_pscl`` at 16 lanes and N up to 256 without its five pieces (walk,
+       result)
+     - 28,026, 3,521 um2
+     - every net routed, clean
+     - +15 / +61 ps
+     - +621 / +4 ps
+     - 0
+     - 1 h 0 min, 15.2 GB
+     - ``make pnr SFEC_TOP=sfec_pscl SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8
+       SFEC_CUT="sfec_pscl_llr sfec_pscl_paths sfec_pscl_beta sfec_pscl_load
+       sfec_pscl_order" CORE_UTILIZATION=20``
+   * - ``sfec_tbcrc`` without the TB table, first layout, payload store in one plain
+       RAM
+     - 40,922 after synthesis
+     - stopped in clock-tree synthesis: the hold repair reached the flow's buffer
+       limit with −16.1 ps left
+     - not reached
+     - not reached
+     - not reached
+     - 8 min, 1.0 GB
+     - ``make pnr SFEC_TOP=sfec_tbcrc SFEC_CUT=sfec_tbcrc_table``
+   * - ``sfec_pfront`` without the build and the recovery, first layout, polar LLR
+       store in one plain RAM
+     - 30,524 after synthesis
+     - stopped in clock-tree synthesis: the hold repair reached the flow's buffer
+       limit with −156.0 ps left
+     - not reached
+     - not reached
+     - not reached
+     - 12 min, 1.0 GB
+     - ``make pnr SFEC_TOP=sfec_pfront SFEC_CUT="sfec_polar_build
+       sfec_pfront_recover"``
+   * - ``sfec_harq`` without the merge, tracker and writer (front, reader), first
+       layout
+     - 31,609 after synthesis, 3,931 hold buffers
+     - stopped in global routing, 7,766 overflowed edges on M4 to M7, after a hold
+       repair to +5.0 ps
+     - not reached
+     - not reached
+     - not reached
+     - 24 min, 1.1 GB
+     - ``make pnr SFEC_TOP=sfec_harq SFEC_CUT="sfec_harq_merge sfec_harq_track
+       sfec_harq_writer"``
+   * - ``sfec_ldenc`` without the code, output and load (serializer, writer, banks and
+       linear buffers), first layout
+     - 32,338 after synthesis, 5,760 hold buffers
+     - stopped in global routing, 129 overflowed edges on M4 to M7, after a hold
+       repair to +5.0 ps
+     - not reached
+     - not reached
+     - not reached
+     - 24 min, 1.3 GB
+     - ``make pnr SFEC_TOP=sfec_ldenc SFEC_CUT="sfec_ldenc_code sfec_ldenc_out
+       sfec_ldenc_load"``
 
 The clean layouts ran from ``syn/config.mk`` and ``syn/constraint.sdc`` of the current
 tree, ``sfec_host``, ``sfec_tbcrc_enc`` and ``sfec_ldctl_engine`` with
@@ -1923,5 +1985,49 @@ all of them with 6,713 buffers to +5.0 ps. Detailed routing took 1 hour 4 minute
 and 21.7 GB, so a piece of this size must run alone on the machine. A first run of
 it beside another layout of 8.1 GB was stopped for memory, and the flow was restarted
 at detailed routing. The HARQ beat buffers and the
-accumulation store of rate recovery have also been built of groups since, and none
-of them has been laid out yet.
+accumulation store of rate recovery have also been built of groups since.
+
+``sfec_ldrr_store``, whose 48 tiles are all in groups, ran alone with
+``SFEC_CORES=6``. Detailed routing took 36 minutes at a peak of 17.0 GB, so this
+piece, too, runs alone.
+
+The first layouts of the rest of ``sfec_tbcrc`` and of the rest of ``sfec_pfront``
+stopped in clock-tree synthesis as the first layout of the read engine did. In the
+first, 5,354 endpoints missed hold after the clock tree, the worst −102.9 ps at the
+write-data pins of the payload store's eight tiles, and 8,575 buffers left −16.1 ps.
+In the second, 4,202 endpoints missed, the worst −362.2 ps at the write-data pins of
+the polar LLR store's four fakeram7 tiles, and 6,474 buffers left −156.0 ps. The
+payload store is now an ``sfec_ram_1r1w_grouped`` of two groups and the polar LLR
+store an ``sfec_ram_1p_group`` (RAMs). In the second layout of each, the hold repair
+after the clock tree cleared every endpoint to +5.0 ps (4,828 endpoints and 5,506
+buffers in ``sfec_tbcrc``, on a tree that built the same two groups as a loop of
+``sfec_ram_1r1w_group``; 3,450 and 3,764 in ``sfec_pfront``, the worst −94.0 ps at a
+flop of the store's spill beat). Neither second layout has finished: the first was
+held at the start of detailed routing for memory until the session ended, and the
+second was stopped for memory in its first pass of detailed routing, beside the rest
+of ``sfec_pscl``, whose router took 11.2 GB in its first six minutes against about
+10 GB expected. Neither stop counts as an attempt.
+
+The first layout of the rest of ``sfec_harq`` (front and reader, the reader's 16
+tiles in eight groups) stopped in global routing with 7,766 overflowed edges, the
+largest on M5 and M6, at 21% average use of the routing resources. The first layout of the
+rest of ``sfec_ldenc`` stopped the same way with 129 overflowed edges, after a hold
+repair whose worst endpoint before repair, −158.6 ps, was a write-data pin of the
+linear buffer's tiles; the codeword banks, still a plain ``sfec_ram_1p``, were
+repaired with the rest. Neither piece has had a second layout; each can get more room
+with ``CORE_UTILIZATION``, as the dispatch of ``sfec_ldctl`` has. ``sfec_harq_merge`` routed in detailed routing
+for 1 hour 16 minutes with four threads, its peak 12.2 GB, from 16,057 violations
+after the first pass to 3,503, 3,006 and 102 after the next three, and was stopped
+in the fifth pass with 81 left to leave its memory to two other layouts. It is not
+counted as an attempt, and it has to run again from the start. ``sfec_harq_writer``
+was stopped in global routing at the same time, after about an hour in its passes to
+remove overflow, since it could not have finished in the session.
+
+``sfec_pscl`` without its five pieces has 11,126 ports, more than the 8,196 pin
+positions at 40% utilization, so its layout sets ``CORE_UTILIZATION`` to 20. It ran
+with four threads and was held for 1 hour 38 minutes at the start of detailed
+routing, which is left out of its time. Detailed routing took 37 minutes at a peak of
+14.8 GB. Its worst setup slack at WC, +15 ps, is the least of any clean layout; its
+path was not read.
+``sfec_pscl_llr`` without its lanes has 22,837 ports and would need about 1,100 um
+of die edge, the edge that about 4.5% utilization gives. It has not been laid out.

@@ -128,7 +128,7 @@ block waits for room in the output buffer (interface specification, Global regis
 | Synthesis of the reduced top of the gate-level runs (32 lanes, 16 processing elements per path, N up to 256), the same corner, before the same changes | 3.0 ns | met, +473.2 ps, 1,167,141 cells | `make synth SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` |
 | Layout of whole units, `sfec_host` and `sfec_tbcrc_enc` | every net routed, no router DRC, no negative slack at WC and BC | both clean | `make pnr SFEC_TOP=<unit>` |
 | Layout at reduced size, `sfec_ldcore` at 32 lanes | the same | clean, 51,608 cells and 30 macros, +456 / +53 ps at WC and +501 / +1 ps at BC (setup / hold), 1 h 12 min, 19.6 GB | `make pnr SFEC_TOP=sfec_ldcore SFEC_LANES=32` |
-| Layout in pieces, every other unit (`sfec_ldctl` at 32 lanes, `sfec_pscl` at 16 processing elements per path and N up to 256) | the same for every piece | `sfec_dma` complete (read and write engines clean, the read engine with +262 ps at WC after 21.7 GB of detailed routing) and `sfec_ldctl` complete (dispatch and engine controller clean). Also clean are the TB table of `sfec_tbcrc` (41,326 cells, 13.5 GB), the interlock tracker of `sfec_harq`, three of five pieces of `sfec_ldrr` (transpose, align, read-out), the load, the shifter and the output of `sfec_ldenc` (the output with its pins two tracks apart), `sfec_polar_build`, the recovery without its column table and the column table of `sfec_pfront` (43,297 and 50,577 cells, 16.5 and 14.9 GB), the job control of `sfec_penc`, and four pieces of `sfec_pscl` (the lanes of one path, the sorter, the load, the ordering). No other piece has been laid out | `make pnr` with the variables of the design notes |
+| Layout in pieces, every other unit (`sfec_ldctl` at 32 lanes, `sfec_pscl` at 16 processing elements per path and N up to 256) | the same for every piece | `sfec_dma` complete (read and write engines clean, the read engine with +262 ps at WC after 21.7 GB of detailed routing) and `sfec_ldctl` complete (dispatch and engine controller clean). Also clean are the TB table of `sfec_tbcrc` (41,326 cells, 13.5 GB), the interlock tracker of `sfec_harq`, four of five pieces of `sfec_ldrr` (transpose, accumulation store with 17.4 GB, align, read-out), the load, the shifter and the output of `sfec_ldenc` (the output with its pins two tracks apart), `sfec_polar_build`, the recovery without its column table and the column table of `sfec_pfront` (43,297 and 50,577 cells, 16.5 and 14.9 GB), the job control of `sfec_penc`, and five pieces of `sfec_pscl` (the lanes of one path, the sorter, the load, the ordering, and the rest at `CORE_UTILIZATION=20`, +15 ps at WC). The others are listed under known issues | `make pnr` with the variables of the design notes |
 | Test `gate` on the RTL at 32 lanes, 16 processing elements per path and N up to 256, with a Z = 72 decode and an N = 512 polar decode that such a build rejects | model's results | 7 jobs pass in 2,190 cycles | `make test-top-reduced` in `make ci` |
 | Gate-level, reduced top before the last host fetch changes (32 lanes, 16 processing elements per path, N up to 256), the seven-job case | test `gate` passes, every control output known from X | passes (7 jobs in 2,190 cycles, as on the RTL), passes (ID read back after 86 cycles) | `make gate-test`, `make gate-reset` with the sizes of the synthesis |
 | CI time on a clean clone, two cores (`taskset -c 0,1`), empty home folder, nothing else running on the 8-core machine | half an hour (aim) | 34 min 21 s, 180 of 180 targets passed, 55.2 processor-minutes in the targets, load average 0.01 at the start | `.ci/run` |
@@ -141,15 +141,22 @@ notes. `make bler` and `make bler-polar` run outside CI.
 ## Known issues
 
 - `make pnr` is not passed. Besides the whole units, `sfec_ldcore` at 32 lanes,
-  `sfec_dma` and `sfec_ldctl` are complete, and one planned piece not yet laid out,
-  `sfec_polar_build` at the sizes of `sfec_penc`, is 2% over 40,000 cells. The 54,000-cell read engine of `sfec_dma` needed 21.7 GB and the
-  decoder engine 19.6 GB, so such pieces run alone.
+  `sfec_dma` and `sfec_ldctl` are complete. Pieces without a clean layout: the rest of
+  `sfec_tbcrc` and of `sfec_pfront` (first layouts stopped in clock-tree synthesis,
+  second ones stopped for memory), the rest of `sfec_harq` and of `sfec_ldenc` (first
+  layouts stopped in global routing), `sfec_harq_merge` and `sfec_harq_writer`
+  (stopped for time), `sfec_ldenc_code` without its shifter (stopped for memory), and,
+  not yet run, the rest of `sfec_ldrr`, `sfec_pscl_llr` without its lanes,
+  `sfec_pscl_paths` without its sorter, `sfec_pscl_beta`, `sfec_polar_build` at the
+  sizes of `sfec_penc` and `sfec_penc_code` without it. No piece has had two failed
+  layouts. Pieces of 50,000 cells or more, and the accumulation store, need 17 to 22
+  GB in detailed routing and run alone.
 - The half-cycle read address path of the grouped DMA read buffer has +114.6 ps before
   placement (`make synth SFEC_TOP=sfec_dma_read`), the least of any unit, and +262 ps
   at WC after layout. It is also the worst path of the full-size top, with +473.2 ps
   before placement.
-- The HARQ beat buffers and the accumulation store of rate recovery are built of the
-  same groups, and none of them has been laid out. `make formal-harq` reads a plain
+- The HARQ beat buffers are built of the same groups and have not been laid out.
+  `make formal-harq` reads a plain
   stand-in for the grouped RAM. A run on the real RAMs with both clock edges proved the
   same in three times the processor time, because no property reads the beat data.
 - The paths between the eight layout pieces of the reduced `sfec_pscl` are timed only in
@@ -158,8 +165,23 @@ notes. `make bler` and `make bler-polar` run outside CI.
 - The full-size top has no gate-level run, because its netlist would need about 32 GB
   in Icarus. The gate-level runs read the reduced top.
 - The synthesis of both tops and the gate-level runs predate the last two changes to the
-  host's fetch (the capped turn wait and the limit writes of the register block). Of
-  the affected units only `sfec_host` has been synthesized again (+822.6 ps).
+  host's fetch (the capped turn wait and the limit writes of the register block) and
+  the RAM groups of the TB CRC payload store and the polar LLR store. The affected
+  units have been synthesized again: `sfec_host` +822.6 ps, `sfec_tbcrc` +953.5 ps,
+  `sfec_pfront` +268.6 ps (the new half cycle from the LLR read response to the
+  store's enable).
+- The first layouts of the rest of `sfec_tbcrc` and of the rest of `sfec_pfront`
+  stopped in clock-tree synthesis, the hold repair at the flow's buffer limit with
+  −16.1 and −156.0 ps left at the write-data pins of their stores. Both stores are now
+  in RAM groups, and the second layouts repaired hold to +5.0 ps but were stopped for
+  memory in detailed routing, so neither unit is complete.
+- The first layouts of the rest of `sfec_harq` and of the rest of `sfec_ldenc` stopped
+  in global routing with 7,766 and 129 overflowed edges, after hold repair to +5.0 ps.
+  Their second layouts, with more room, have not been run.
+- The codeword banks of the LDPC encoder are plain fakeram7 RAMs, because in groups
+  their enable kept only +207.5 ps of its half cycle before placement. In the first
+  layout of the rest of `sfec_ldenc` the hold repair cleared the macro pins (worst
+  −158.6 ps before repair, at the linear buffer's tiles).
 - A ring whose `DESC_PROD` or `CPL_CONS` software moves backwards every second cycle
   is not fetched until those writes stop (interface specification, Arbitration). The
   other rings go on.
