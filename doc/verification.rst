@@ -626,6 +626,9 @@ order) of ``sfec_chk_ring_order``.
      - the falling-edge registers of every RAM group hold at the rising edge the inputs
        of that edge (the enables always, the address and data of an enabled access),
        so the group writes and reads as the plain RAM would
+   * - ``sfec_ram_1p_group_chk``
+     - the same for the single-port group of the polar LLR store (the enable always,
+       the write enable and address of an enabled access, the data of a write)
    * - ``sfec_host_chk``
      - register port quiet in reset, one response per request with OKAY or SLVERR and
        zero data on SLVERR, fetches only from enabled rings that are not halted, within
