@@ -389,7 +389,7 @@ The interlock forbids a job to read while any of its own writes awaits B, so wit
 one job reads and writes take turns. If every block took its own turn, each block
 would pay a read latency, its write-back and a write response, about 670 cycles a
 block at 200-cycle latency, while the two engines need a block every 412 cycles in
-the throughput conditions. We therefore read the blocks of a job that combines and
+the throughput conditions. The unit therefore reads the blocks of a job that combines and
 writes back in batches.
 
 - The block that opens a batch requests its own stored beats when it is decided.
@@ -887,7 +887,7 @@ two parameters in each module. Its parts are listed below.
 Input buffers
 ~~~~~~~~~~~~~
 
-We keep two buffers, so the front end loads the next codeword while the current one
+The unit keeps two buffers, so the front end loads the next codeword while the current one
 decodes. Two 32-lane beats make one 64-position row of the channel memory, which holds
 both buffers. With fewer than 64 lanes a read takes one slice of the row. The kind map
 is kept as two flags per position (frozen, information) in flops. The flags of every node (all frozen, and up to one word of positions all
@@ -1540,9 +1540,9 @@ units not yet laid out it fails on their missing reports.
 Layout pieces
 ~~~~~~~~~~~~~
 
-Detailed routing needs about 10 GB at 28,000 cells and about 18 GB at 60,000, so we
-lay out pieces of at most about 40,000 cells after synthesis. A larger unit is laid
-out at a reduced size where it has a size parameter, and otherwise in pieces that
+Detailed routing needs about 10 GB at 28,000 cells and about 18 GB at 60,000, so a
+layout takes a piece of at most about 40,000 cells after synthesis. A larger unit is
+laid out at a reduced size where it has a size parameter, and otherwise in pieces that
 together hold all of its logic. A piece is one of the unit's sub-modules synthesized
 alone (``SFEC_TOP=<module>``, with ``SFEC_PARAMETERS`` where the unit sets parameters
 other than the defaults), or the unit or a sub-module with some of its sub-modules

@@ -1,7 +1,7 @@
 Verification
 ============
 
-We verify the block against one transaction-level reference model in C++ and against
+The block is verified against one transaction-level reference model in C++ and against
 vectors that py3gpp generates at test time. Both are independent of the RTL. The
 model and the tests are written from the interface specification, and expected values
 come from the model or from py3gpp, never from the design. A top-level Verilator
@@ -125,10 +125,9 @@ the reduced and the full graph give the same bits, and stops if they differ.
 its gap lies close to the target:
 
 - Points are added on a 0.1 dB grid until two of them bracket BLER 1e-2.
-- Each of those two runs until its standard deviation is at most 0.02 dB. We take
-  the standard deviation of log10 BLER for a binomial count,
-  sqrt((1 - p) / errors) / ln 10, and divide it by the slope between the two points
-  in decades per dB.
+- Each of those two runs until its standard deviation is at most 0.02 dB. It is
+  the standard deviation of log10 BLER for a binomial count, sqrt((1 - p) / errors)
+  / ln 10, divided by the slope between the two points in decades per dB.
 - The crossing is interpolated in log10 BLER. Its standard deviation follows from
   both counts to first order, and that of the gap from both crossings.
 
@@ -199,7 +198,7 @@ base-graph folder and must be a permutation of 0 to 1,023.
 - whole jobs with one and two segments, odd A and odd E, the record fields and every
   INVALID_PARAM condition, the LLRs built by the transcription.
 
-We had to choose a reading in these places of the specification:
+The specification needed a reading in these places:
 
 - The PC register of a rate-1 node is updated with the node's u bits, although no code
   with rate-1 nodes has PC bits, so the choice never shows.
@@ -405,7 +404,7 @@ jobs, so ``Env`` places each step between bounds it sees at the ports:
   and no later than the bound of the interface specification (HARQ span and
   write-back). Otherwise it comes after the job's first error response.
 - That bound adds 5 cycles for each decision of another job that can fall in between.
-  Decisions are not seen at the ports, so we count every other write-back job whose own
+  Decisions are not seen at the ports, so the harness counts every other write-back job whose own
   window meets this one and, among the jobs still in flight, those with a HARQ write
   response on their region or an error response of their own early enough to decide
   inside it. The count is repeated until the window stops growing.
@@ -755,16 +754,16 @@ The top-level tests themselves are short (``test-top-enc-bounds``,
 ``test-top-enc-cpl-hold``, ``test-top-pdec-mix`` and ``test-top-penc-mix`` take 5 to
 13 processor-seconds with coverage), but a clean build of the full top with CI's flags
 takes about 8 processor-minutes (``make COVERAGE=1 build/toptb/obj/Vsfec_top``), so a
-build per row does not fit CI on two cores. We compared three remedies:
+build per row does not fit CI on two cores. Three remedies were compared:
 
 - A reduced-lane top (``Lanes`` below 384) shrinks the engines, but the mix tests of
   rings 2 and 3 decode ring 0 jobs with Z up to 384, which a narrow engine cannot
-  take, and a fault would then be judged on a configuration that is not shipped. We
-  did not measure its build.
+  take, and a fault would then be judged on a configuration that is not shipped. Its
+  build was not measured.
 - A shorter directed test saves little, because the build dominates, except for a
   fault that stalls the encoder, whose run lasts until the harness gives up. Those
   rows name short tests with a tight watchdog (below).
-- A compiler cache saves most of the build, and is what we use. With the cache
+- A compiler cache saves most of the build, and is the one used. With the cache
   filled, a top-level row costs 50 to 95 processor-seconds with coverage (``make
   COVERAGE=1 mutant-M35`` and the other top-level rows), of which Verilator takes
   about 40.
@@ -949,7 +948,7 @@ bounded proof (BMC) covers only traces of its depth from reset.
        entries, without a result.
 
        A ring is eligible while it is enabled and not halted, has descriptors posted
-       past DESC_CONS, obeys the completion-slot rule and has queue room. We count the
+       past DESC_CONS, obeys the completion-slot rule and has queue room. The cover counts the
        cycles in which it is eligible and the fetch could issue (no request waiting
        and room in the route FIFO) but serves another ring or none. The count
        restarts at each burst of the ring and each limit write (a write that can
@@ -1074,7 +1073,7 @@ bypass of the write buffer are in the proof. That the groups access their tiles 
 the plain RAM would is asserted by ``sfec_ram_1r1w_group_chk`` in every test, and
 ``formal-sim`` runs the real RAMs.
 
-We also ran the job once on the real RAMs, with two solver steps a cycle as in
+The job was also run once on the real RAMs, with two solver steps a cycle as in
 ``formal-dma_read``. It proved the same properties to the same 12 cycles and reached
 every cover at twice its step, in 270 to 283 processor-seconds instead of 85 to 95.
 Mapped to gates and cut to the logic that an assertion, assumption or cover reads, that
@@ -1125,7 +1124,7 @@ the untaken side of every ``if``, and each ``case`` item has a line point. The s
 unit and in total and lists the points no test reached in
 ``$(BUILD)/coverage/missed.txt``.
 
-We exclude whole groups only, each with its reason in ``dv/coverage/exclusions.txt``:
+Only whole groups are excluded, each with its reason in ``dv/coverage/exclusions.txt``:
 
 - the bound checkers, which are verification code,
 - the simulation models of the ASAP7 memory macros,
@@ -1581,7 +1580,7 @@ Verilator is two-state, so ``gate-test`` reads each cell instead as the function
 that the flow's Liberty files give it, written out by Yosys (``read_liberty``). On
 the netlist of ``sfec_host`` (22,203 cells) the Verilog models gave 3.5 times the
 C++ (29.7 against 8.4 MB), 3.3 times the compile time at ``-O0`` and a third more
-Verilator memory. We compared the two sets once in Icarus for all 192 cells that
+Verilator memory. The two sets were compared once in Icarus for all 192 cells that
 the Liberty files give a function, exhaustively for the combinational cells and over
 64 random clock cycles for the sequential ones, and they agree.
 
@@ -1678,7 +1677,7 @@ What is not verified
   bits, so those steps of the polar decode vectors rest on the transcription in
   ``dv/tests/polar_image.py``, which is checked against the model and not against an
   outside implementation.
-- The floating-point list decoder of the UCI BLER comparison is our own NumPy code.
+- The floating-point list decoder of the UCI BLER comparison is the project's own NumPy code.
 - For polar encoding with E below N, py3gpp has no pre-frozen set and no puncturing or
   shortening, so the expected bits rest on the information set and bit selection that
   ``dv/tests/encode_image.py`` builds on py3gpp's reliability order and sub-block
@@ -1796,9 +1795,9 @@ Expected values come from these references, all at test time:
   build these steps from TS 38.212 on py3gpp's tables (``dv/tests/encode_image.py``,
   ``dv/tests/polar_image.py``) and say so where they do.
 - sionna-no-rt is the nearest served package with a 5G polar encoder and a
-  floating-point SCL decoder. We do not use it, because it pulls several gigabytes of
+  floating-point SCL decoder. It is not used, because it pulls several gigabytes of
   torch and CUDA packages, and the floating-point SCL decoder of the UCI BLER
-  comparison is our own NumPy code (``dv/unit/model/bler_polar.py``).
+  comparison is the project's own NumPy code (``dv/unit/model/bler_polar.py``).
 - Noise comes from NumPy with fixed seeds. Every other expected value comes from the
   C++ reference model in ``dv/model``.
 

@@ -28,54 +28,40 @@ list decoder and ring 3 encodes DCI and PBCH polar codewords.
 ## Features
 
 - AXI4-Lite registers, four descriptor rings with completion rings, weighted
-  round-robin fetch, level interrupts and performance counters.
-- 512-bit AXI4 master with 32 read slots of 16 beats and a separate write tracker.
-  An error response aborts the job.
+  round-robin fetch, level interrupts and performance counters; a 512-bit AXI4 master
+  with 32 read slots of 16 beats. An error response aborts the job.
 - LDPC decode: TB planning after TS 38.212 with limited-buffer rate matching, rate
-  recovery at 32 LLRs a cycle for any E, HARQ combining at 6 bits per LLR with a
-  read-after-write interlock, two layered min-sum engines with a hazard scoreboard,
-  early termination and packing of two or four blocks at small Z, and TB CRC by
-  shift-combine over blocks that finish out of order.
-- LDPC encode: segmentation, the extension rows only as far as E reaches, rate
-  matching and the bit interleaver.
-- UCI polar decode: segmentation, PC bits, puncturing, shortening and repetition, and
-  an SCL decoder with L = 8, 64 processing elements per path, lazy path copy, rate-0
-  and rate-1 nodes and CRC-aided selection.
-- DCI and PBCH polar encode with CRC24C and the RNTI mask, N up to 512 and E up to
+  recovery at 32 LLRs a cycle, HARQ combining at 6 bits per LLR with a
+  read-after-write interlock, two layered min-sum engines with early termination and
+  packing of small-Z blocks, and TB CRC over blocks that finish out of order.
+- LDPC encode: segmentation, extension rows only as far as E reaches, rate matching
+  and the bit interleaver.
+- UCI polar decode: segmentation, PC bits, puncturing, shortening and repetition,
+  and an SCL decoder with L = 8, 64 processing elements per path and CRC-aided
+  selection.
+- DCI and PBCH polar encode with CRC24C and the RNTI mask, N up to 512, E up to
   1,728. The PBCH payload interleaver stays in software.
 
 ## Repository layout
 
-| Folder | Contents |
-| --- | --- |
-| `rtl/` | design, one folder per unit, with `.f` file lists (`rtl/sfec.f` for synthesis, `rtl/sfec_sim.f` adds the RAM macro models) |
-| `dv/model/` | the C++ transaction-level reference model, callable from Python |
-| `dv/tb/` | the top-level Verilator harness and its tests |
-| `dv/unit/` | unit testbenches and self-checks |
-| `dv/tests/` | the case generators, and in `cases/` the test inputs written here |
-| `dv/mutants/` | the planted-fault table and its scripts |
-| `dv/formal/` | SymbiYosys jobs and their wrappers |
-| `dv/coverage/` | coverage summary, exclusions and the test plan's cover points |
-| `dv/gate/` | the gate-level targets |
-| `doc/` | the interface specification (ports, registers, numeric rules), design notes, verification notes and design review |
-| `include/sfec_regs.h` | register header for software |
-| `syn/` | OpenROAD flow configuration, constraints, corner timing and the layout report |
+`rtl/` the design, a folder per unit (`rtl/sfec.f` for synthesis, `rtl/sfec_sim.f`
+adds the RAM models); `dv/model/` the C++ reference model; `dv/tb/` the top-level
+harness and tests; `dv/unit/` unit testbenches; `dv/tests/` case generators;
+`dv/mutants/`, `dv/formal/`, `dv/coverage/`, `dv/gate/` planted faults, proofs,
+coverage and gate-level runs; `doc/` the interface specification, design notes,
+verification notes and design review; `include/sfec_regs.h` the register header;
+`syn/` the OpenROAD flow configuration, constraints and reports.
 
 ## Build and test
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, eqy, g++,
 ccache and Python 3.11 with py3gpp 0.6.0 and NumPy. `.ci/run` installs the Python
-packages and ccache and runs `make ci`, which builds every simulation model once with
-coverage, runs lint, the elaboration check, the formal jobs, every test and every
-planted fault, and merges the coverage last. A test that fails today is listed with
-its reason in `dv/known_failures.txt`, now empty.
-
-`make test` runs every test and `make test-<name>` one of them (for example
-`make test-top-dec-multi`). `BUILD=<folder>` moves every build out of `build/`. Run by
-hand are `make coverage`, `make formal`, `make mutants` (or `mutants-<unit>`,
-`mutant-<id>`), the BLER curves (`make bler`, `bler-precise`, `bler-polar`),
-`make synth`, `make pnr`, `make pnr-report` and the gate-level runs (`make gate-test`,
-`gate-reset`, `gate-rtl`).
+packages and ccache and runs `make ci`: every simulation model built once with
+coverage, lint, elaboration, the formal jobs, every test and every planted fault, and
+the coverage merge. Failing tests would be listed in `dv/known_failures.txt` (empty).
+`make test-<name>` runs one test. Run by hand: `make coverage`, `formal`, `mutants`,
+`bler`, `bler-precise`, `bler-polar`, `synth`, `pnr`, `pnr-report`, `gate-test`,
+`gate-reset` and `gate-rtl`.
 
 ## Measured results
 
@@ -110,41 +96,39 @@ target names are in the design notes (Measured results).
 | Gate-level runs on the reduced top | test `gate` passes, every control output known from X | both pass, 7 jobs in 2,190 cycles as on the RTL, ID read after 86 cycles | `make gate-test`, `make gate-reset` at its sizes |
 | CI on a clean clone, two cores | half an hour (aim) | 39 min 42 s, 180 of 180 targets passed, 1-minute load average 0.18 at the start, 8-core machine | `.ci/run` under `taskset -c 0,1` |
 
-Every layout runs from the one `syn/config.mk` and `syn/constraint.sdc`. `sfec_host`
-and `sfec_tbcrc_enc` are laid out whole, `sfec_ldcore` at 32 lanes, and the other
-units in pieces, `sfec_ldctl` at 32 lanes and `sfec_pscl` at 16 processing elements
-per path and N up to 256 (design notes, Layout pieces). The reduced top of the
-gate-level runs is built at these sizes. `make bler` and `make bler-polar` run outside CI.
+Every layout runs from the one `syn/config.mk` and `syn/constraint.sdc`, the large
+units in pieces and `sfec_ldcore`, `sfec_ldctl` and `sfec_pscl` at reduced sizes, as
+is the reduced top of the gate-level runs (design notes, Layout pieces).
 
 ## Known issues
 
 - `make pnr` is not passed, because 9 layout pieces have no clean layout yet (design notes, Layout status).
 - Both top-level netlists and the gate-level runs predate the last host fetch changes and three RAM group changes (design notes, Top-level synthesis).
-- The full-size top has no gate-level run, because its netlist would need about 32 GB in Icarus (verification notes, Gate-level tests).
-- The DMA read buffer's half-cycle read address path has the least slack of any unit and is the worst path of both tops (design notes, Unit synthesis).
-- Paths between the layout pieces of a unit are timed only in the synthesis of the whole unit (design notes, Layout pieces).
-- The LDPC encoder's codeword banks have no falling-edge input registers, because in groups their enable keeps only +207.5 ps (design notes, RAMs).
-- The fetch, DMA read and HARQ interlock proofs are bounded, because longer runs gave no result in time (verification notes, Formal proofs).
-- `make formal-harq` reads a plain stand-in for the grouped HARQ beat buffers, because no property reads their data (verification notes, Formal proofs).
+- The full-size top has no gate-level run, as its netlist needs about 32 GB in Icarus (verification notes, Gate-level tests).
+- The DMA read buffer's half-cycle read address path is the worst path of both tops (design notes, Unit synthesis).
+- Paths between the layout pieces of a unit are timed only in the unit's synthesis (design notes, Layout pieces).
+- The LDPC encoder's codeword banks have no falling-edge input registers, as in groups their enable keeps only +207.5 ps (design notes, RAMs).
+- The fetch, DMA read and HARQ interlock proofs are bounded, as longer runs gave no result in time (verification notes, Formal proofs).
+- `make formal-harq` reads a plain stand-in for the grouped HARQ beat buffers, as no property reads their data (verification notes, Formal proofs).
 - M33's proof leaves one step argued, and M44 is caught only by an assertion, as it does not show at the ports (verification notes, Planted-fault results).
 - CI takes 39 min 42 s on two cores, 9 min 42 s over the half hour aimed at (verification notes, Running the tests).
-- The BG2 R = 0.9 gap meets the 0.25 dB target on the point estimate only, because the target lies within one standard deviation.
+- The BG2 R = 0.9 gap meets 0.25 dB on the point estimate only, as the target lies within one standard deviation.
 - A ring whose `DESC_PROD` or `CPL_CONS` moves backwards every second cycle waits until those writes stop (interface specification, Arbitration).
-- A combining job on another region, rung before the job setting the HARQ sticky flag completes, may legally combine or fail (verification notes, Top-level harness).
-- A poison decision up to 2 cycles past the specification's bound goes unseen in `test-top-harq-clear-flight` (verification notes, What is not verified).
+- A combining job on another region, rung before the job setting the HARQ sticky flag completes, may combine or fail (verification notes, Top-level harness).
+- A poison decision up to 2 cycles past the bound goes unseen in `test-top-harq-clear-flight` (verification notes, What is not verified).
 - A read by a HARQ_DEP job is named only where no other job in flight shares the beat, as all share one AXI ID (verification notes, Top-level harness).
-- The test `gate` misses some wrong build sizes and cannot run with N up to 128, because of the sizes of its jobs (verification notes, Gate-level tests).
-- Packed Z = 96 blocks reach 5.63 Gb/s, because a bank's four read-outs share one CRC unit (design notes, sfec_ldctl).
+- The test `gate` misses some wrong build sizes and cannot run with N up to 128, because of its job sizes (verification notes, Gate-level tests).
+- Packed Z = 96 blocks reach 5.63 Gb/s, as a bank's four read-outs share one CRC unit (design notes, sfec_ldctl).
 - A TB of more than nine 113-beat blocks, or three of 297, pays a HARQ write-back turn inside the TB (design notes, Batches).
 - A failing job still reads the stored HARQ values of its blocks already decided, which were read ahead (design notes, Batches).
-- The planner's time per TB is counted, not measured, at about 50 cycles for a one-block TB (design notes, sfec_tbcrc).
+- The planner's time per TB is counted, not measured, at about 50 cycles for one block (design notes, sfec_tbcrc).
 - Rate recovery reads LLRs block by block, so a beat shared by two blocks is read twice (design notes, sfec_ldrr).
-- A ring gets at most one descriptor every third cycle, because the host's queue RAM refills its output register in two cycles (design notes, sfec_host).
+- A ring gets at most one descriptor every third cycle, as the host's queue RAM refills its output register in two (design notes, sfec_host).
 - The Q buffer of `sfec_ldcore` takes 60 tiles per engine instead of 54, one RAM per 32-lane group (design notes, sfec_ldcore).
 - The list decoder and polar encoder take one codeword at a time, the decoder with a set-up cycle per f or g (design notes, Polar list decoder, Polar encoder).
 - The polar front end recovers one LLR a cycle and holds one codeword, which sets its rate (design notes, Polar front end).
 - The LDPC encoder computes one circulant a cycle whatever Z is, so small-Z TBs at low rates are parity-bound (design notes, Cycles).
-- Ring 1 has a full second copy of the planner, which reads its descriptors as decode descriptors (design notes, Encode side of the TB unit).
-- PC bits enter the UCI BLER figures only up to N = 256, because no code with PC bits is longer (verification notes, What is not verified).
+- Ring 1 has a second copy of the planner, which reads its descriptors as decode descriptors (design notes, Encode side of the TB unit).
+- PC bits enter the UCI BLER figures only up to N = 256, as no code with PC bits is longer (verification notes, What is not verified).
 - The design review's polar case R2-1 is checked against the model only, in `test-pscl` (verification notes, What is not verified).
 - The test generators work around four defects of py3gpp 0.6.0 (verification notes, Reference implementations).
