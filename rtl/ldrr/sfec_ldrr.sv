@@ -19,6 +19,7 @@ module sfec_ldrr
   localparam int unsigned JobCountWidth = $clog2(JobQueueDepth + 1);
   localparam int unsigned RecordCountWidth = $clog2(RecordQueueDepth + 1);
   localparam int unsigned BufferCountWidth = $clog2(BufferBeats + 4);
+  localparam int unsigned BeatGroupBits = 128;
 
   // BURST ISSUE
   logic         job_valid;
@@ -68,9 +69,13 @@ module sfec_ldrr
   logic [BufferCountWidth-1:0] beat_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Four groups (three of two tiles, one of one) with their own input registers. The
+  // beats come from the fetch's registers, so the writes reach the falling edge without
+  // a write-behind stage.
   sfec_ram_fifo #(
-      .Width($bits(ldrr_beat_t)),
-      .Depth(BufferBeats)
+      .Width     ($bits(ldrr_beat_t)),
+      .Depth     (BufferBeats),
+      .GroupWidth(BeatGroupBits)
   ) u_beats (
       .clk      (clk),
       .rst_n    (rst_n),
