@@ -248,7 +248,8 @@ sfec_ldrr
 
 - Fetch (``sfec_ldrr_fetch``). A block's LLRs are read as the beats covering its
   byte range, split into bursts of up to 16 beats within 4 KB pages. A burst is
-  requested only with credits in the 128-beat buffer and a free entry in the
+  requested only with credits in the 128-beat buffer (four RAM groups, below) and a
+  free entry in the
   16-burst tag queue. Every burst, issued or skipped, leaves a record in a 32-entry
   queue. After an error response the job's remaining bursts are skipped. Beats are
   clamped to 6 bits on arrival. Blocks are read one at a time, so a beat that holds
@@ -287,6 +288,15 @@ the accesses keep their rising edges. The accumulation and read-out form their r
 enables and addresses in S0 and R0 from registers, and the store adds only the choice
 between the two ports before the falling-edge registers. The S0 lane masks that
 enable the reads leave +540 ps of the half cycle in ``make synth SFEC_TOP=sfec_ldrr``.
+
+The fetch's 128-beat buffer of 385-bit beats is an ``sfec_ram_fifo`` of four groups of
+128, 128, 128 and 1 bits, each with its inputs registered on the falling edge beside
+its storage: six tiles, and flops for the 1-bit group, which is below the wrapper's
+limit of 4,096 bits. The beats and the FIFO's ready come
+from registers, so no write-behind stage is needed and the unit keeps its cycle counts
+(325 cycles a block in ``make test-ldrr``). As one plain RAM its write data missed hold
+at the tiles by up to 78.5 ps after the clock tree of the layout of the unit's rest,
+which took 6,453 hold buffers (Layouts).
 
 A copy of every block command goes to the HARQ unit when the fetch takes it, and the
 fetch takes a command only when the HARQ unit has room for the copy. Up to eight
@@ -1144,8 +1154,8 @@ flops. The table gives width in bits and depth in words at 384 lanes.
      - 2 (column groups) x 256 x 32
      - fakeregfile_64x64, 4
    * - LLR beat buffer (``sfec_ldrr``, RAM FIFO)
-     - 1 x 385 x 128
-     - fakeregfile_128x64, 7
+     - 4 (column groups of 128, 128, 128 and 1 bits) x 128
+     - fakeregfile_128x64, 2 (flops in the 1-bit group)
    * - accumulation store (``sfec_ldrr_store``)
      - 12 (two halves, even and odd words, 3 column groups) x 64 x 396
      - fakeregfile_128x64, 4
@@ -1306,8 +1316,8 @@ Synthesis and timing. The worst slack is taken after the electrical repair of
      - Worst setup slack
      - Run
    * - ``sfec_ldrr``
-     - 112,357
-     - 29,561
+     - 114,250
+     - 29,630
      - +540 ps
      - ``make synth SFEC_TOP=sfec_ldrr``
    * - ``sfec_harq``
@@ -2080,6 +2090,60 @@ The layouts so far, from ``make pnr-report`` over their build folders:
      - 44 min, 18.5 GB
      - ``make pnr SFEC_TOP=sfec_ldenc SFEC_CUT="sfec_ldenc_code sfec_ldenc_out
        sfec_ldenc_load"``
+   * - ``sfec_ldenc_code`` without its shifter
+     - 36,418, 4,652 um2
+     - every net routed, clean
+     - +616 / +59 ps
+     - +904 / +3 ps
+     - 0
+     - 41 min, 13.2 GB
+     - ``make pnr SFEC_TOP=sfec_ldenc_code SFEC_CUT=sfec_ldcore_shifter``
+   * - ``sfec_pscl_paths`` at 16 lanes and N up to 256 without its sorter
+     - 37,166, 3,972 um2
+     - every net routed, clean
+     - +120 / +60 ps
+     - +626 / +5 ps
+     - 0
+     - 41 min, 13.1 GB
+     - ``make pnr SFEC_TOP=sfec_pscl_paths SFEC_PARAMETERS="Lanes 16 MaxLog2N 8"
+       SFEC_CUT=sfec_pscl_sort``
+   * - ``sfec_penc_code`` without ``sfec_polar_build``
+     - 40,773, 4,741 um2
+     - every net routed, clean
+     - +143 / +60 ps
+     - +1,020 / +3 ps
+     - 0
+     - 41 min, 13.8 GB
+     - ``make pnr SFEC_TOP=sfec_penc_code SFEC_CUT=sfec_polar_build``
+   * - ``sfec_harq_merge``, first layout
+     - 35,955, 4,384 um2
+     - every net routed, 0 router DRC violations, WC setup missed
+     - −39.1 / +59.5 ps, TNS −1,421.8 ps
+     - +625 / +4 ps
+     - 0
+     - 1 h 10 min, 13.9 GB
+     - ``make pnr SFEC_TOP=sfec_harq_merge``
+   * - ``sfec_harq_writer``, first layout, at ``CORE_UTILIZATION=25``
+     - 30,407 after synthesis and 64 macros
+     - stopped in global routing: 32,977 overflow left after 10 of 30 extra
+       iterations, 36,925 after 5
+     - not reached
+     - not reached
+     - not reached
+     - 37 min
+     - ``make pnr SFEC_TOP=sfec_harq_writer CORE_UTILIZATION=25
+       PLACE_PINS_ARGS="-min_distance 2 -min_distance_in_tracks"``
+   * - ``sfec_pscl_llr`` at 16 lanes and N up to 256 without its lanes, first layout,
+       at ``CORE_UTILIZATION=4``
+     - 18,577 after synthesis and 23 macros
+     - stopped in global routing: 74,909 overflow left after 20 of 30 extra
+       iterations, 79,147 after 5
+     - not reached
+     - not reached
+     - not reached
+     - 51 min
+     - ``make pnr SFEC_TOP=sfec_pscl_llr SFEC_PARAMETERS="Lanes 16 MaxLog2N 8"
+       SFEC_CUT=sfec_pscl_llr_path CORE_UTILIZATION=4``
 
 The clean layouts ran from ``syn/config.mk`` and ``syn/constraint.sdc`` of the current
 tree, ``sfec_host``, ``sfec_tbcrc_enc`` and ``sfec_ldctl_engine`` with
