@@ -1515,8 +1515,8 @@ Gate-level tests).
 
 Both top-level netlists and the gate-level runs predate two later changes to the
 host's fetch, the capped turn wait and the limit writes of the register block, and
-the RAM groups of the TB CRC payload store, the polar LLR store and the LDPC
-encoder's linear buffers and beat FIFO. The affected units have been synthesized
+the RAM groups of the TB CRC payload store, the polar LLR store, the LDPC
+encoder's linear buffers and beat FIFO, and the rate recovery's beat buffer. The affected units have been synthesized
 again since (Unit synthesis): ``sfec_host`` with +822.6 ps, ``sfec_tbcrc`` with
 +953.5 ps, ``sfec_pfront`` with +268.6 ps, on the new half cycle from the LLR read
 response to the store's enable, and ``sfec_ldenc`` with +613.6 ps.
@@ -2144,6 +2144,73 @@ The layouts so far, from ``make pnr-report`` over their build folders:
      - 51 min
      - ``make pnr SFEC_TOP=sfec_pscl_llr SFEC_PARAMETERS="Lanes 16 MaxLog2N 8"
        SFEC_CUT=sfec_pscl_llr_path CORE_UTILIZATION=4``
+   * - ``sfec_harq_writer``, second layout, at ``CORE_UTILIZATION=20`` with macro
+       halos of 10 by 2 um
+     - 30,407 after synthesis and 64 macros
+     - global routing without overflow after 10 extra iterations; detailed routing
+       killed for memory at 23.2 GB in its first pass, not counted
+     - not reached
+     - not reached
+     - not reached
+     - 20 min to global routing
+     - ``make pnr SFEC_TOP=sfec_harq_writer CORE_UTILIZATION=20 MACRO_PLACE_HALO="10 2"
+       PLACE_PINS_ARGS="-min_distance 2 -min_distance_in_tracks"``
+   * - ``sfec_pscl_llr`` without its lanes, second layout, tiles fenced in the middle of
+       the die and cells spread
+     - 18,577 after synthesis and 23 macros
+     - global routing without overflow after 2 extra iterations; detailed routing not
+       run (a start beside another router was stopped for memory)
+     - not reached
+     - not reached
+     - not reached
+     - 7 min to global routing
+     - ``make pnr SFEC_TOP=sfec_pscl_llr SFEC_PARAMETERS="Lanes 16 MaxLog2N 8"
+       SFEC_CUT=sfec_pscl_llr_path CORE_UTILIZATION=4 MACRO_PLACE_HALO="12 12"
+       RTLMP_FENCE_LX=60 RTLMP_FENCE_LY=60 RTLMP_FENCE_UX=245 RTLMP_FENCE_UY=245
+       PLACE_DENSITY=0.1``
+   * - ``sfec_ldrr`` without its four pieces, first layout, LLR beat buffer in one plain
+       RAM
+     - 48,499 and 7 macros, 8,129 um2
+     - every net routed, 0 router DRC violations, BC hold missed
+     - +651 / +58 ps
+     - +880 / −1.7 ps, TNS −8 ps (flop to flop, clock skew)
+     - 0
+     - 50 min, 16.8 GB
+     - ``make pnr SFEC_TOP=sfec_ldrr SFEC_CUT="sfec_ldrr_transpose sfec_ldrr_store
+       sfec_ldrr_align sfec_ldrr_readout"``
+   * - ``sfec_ldrr`` without its four pieces, second layout, hold repaired to 20 ps
+     - 38,140 after synthesis
+     - stopped in clock-tree synthesis: the hold repair reached the flow's buffer
+       limit (8,361 buffers) with −61.8 ps left at the beat buffer's tiles
+     - not reached
+     - not reached
+     - not reached
+     - 8 min
+     - the same with ``HOLD_SLACK_MARGIN=20``
+   * - ``sfec_polar_build`` at the sizes of ``sfec_penc``, first layout
+     - 40,861, 4,770 um2
+     - every net routed, 0 router DRC violations, BC hold missed
+     - +514 / +46 ps
+     - +1,769 / −0.9 ps, TNS −0.9 ps
+     - 0
+     - 1 h 27 min, 17.5 GB
+     - ``make pnr SFEC_TOP=sfec_polar_build SFEC_PARAMETERS="MaxLog2N 9 Lanes 16"``
+   * - ``sfec_harq_merge``, second layout, setup repaired to 150 ps
+     - 36,259, 4,427 um2
+     - every net routed, clean
+     - +48 / +60 ps
+     - +658 / +4 ps
+     - 0
+     - 1 h 24 min, 13.6 GB
+     - ``make pnr SFEC_TOP=sfec_harq_merge SETUP_SLACK_MARGIN=150``
+   * - ``sfec_pscl_beta`` at 16 lanes and N up to 256
+     - 36,219, 4,035 um2
+     - every net routed, clean
+     - +752 / +59 ps
+     - +1,469 / +4 ps
+     - 0
+     - 37 min, 13.0 GB
+     - ``make pnr SFEC_TOP=sfec_pscl_beta SFEC_PARAMETERS="Lanes 16 MaxLog2N 8"``
 
 The clean layouts ran from ``syn/config.mk`` and ``syn/constraint.sdc`` of the current
 tree, ``sfec_host``, ``sfec_tbcrc_enc`` and ``sfec_ldctl_engine`` with
@@ -2277,9 +2344,9 @@ of die edge, the edge that about 4.5% utilization gives. It has not been laid ou
 Layout status
 ~~~~~~~~~~~~~
 
-Of the 38 pieces under Layout pieces, 29 have a clean layout (Layouts). The 9 below
-have none yet, so ``make pnr`` is not passed. A piece that has not been laid out is
-given with its figures from synthesis.
+Of the 38 pieces under Layout pieces, 34 have a clean layout (Layouts). The 4 below
+have none yet, so ``make pnr`` is not passed. The layouts of this tree ran with eight
+router threads, one router at a time, except where the table says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -2289,52 +2356,26 @@ given with its figures from synthesis.
      - Stage reached
      - Best figure
      - Attempts counted
-   * - ``sfec_harq_merge``
-     - ``SFEC_TOP=sfec_harq_merge``
-     - detailed routing, stopped in the fifth pass to leave memory to two other
-       layouts, and global routing in a later run, stopped for time
-     - 81 violations left (16,057 after the first pass), 12.2 GB peak
-     - none
    * - ``sfec_harq_writer``
-     - ``SFEC_TOP=sfec_harq_writer``
-     - global routing, stopped for time after about an hour of overflow passes
-     - none recorded (30,407 cells after synthesis)
-     - none
-   * - ``sfec_ldenc_code`` without its shifter
-     - ``SFEC_TOP=sfec_ldenc_code SFEC_CUT=sfec_ldcore_shifter``
-     - detailed routing, stopped for memory
-     - none recorded (33,276 cells after synthesis)
-     - none
+     - ``SFEC_TOP=sfec_harq_writer CORE_UTILIZATION=20 MACRO_PLACE_HALO="10 2"``
+     - global routing without overflow; detailed routing needs more than 23 GB at eight
+       threads
+     - not reached
+     - one (global routing overflow at 25% utilization)
    * - ``sfec_ldrr`` without its four pieces
      - ``SFEC_TOP=sfec_ldrr SFEC_CUT="sfec_ldrr_transpose sfec_ldrr_store
        sfec_ldrr_align sfec_ldrr_readout"``
-     - not run
-     - 38,140 cells after synthesis
-     - none
+     - on this tree (beat buffer in groups) global routing, 4,590 hold buffers
+       against 6,453 before; detailed routing not run
+     - BC hold −1.7 ps on the earlier tree
+     - two on the earlier tree, none on this one
    * - ``sfec_pscl_llr`` without its lanes
-     - ``SFEC_TOP=sfec_pscl_llr SFEC_PARAMETERS="Lanes 16 MaxLog2N 8"
-       SFEC_CUT=sfec_pscl_llr_path``
-     - not run, its 22,837 ports need about 1,100 um of die edge
-     - +886.9 ps in synthesis, 18,577 cells and 23 tiles
-     - none
-   * - ``sfec_pscl_paths`` without its sorter
-     - ``SFEC_TOP=sfec_pscl_paths SFEC_PARAMETERS="Lanes 16 MaxLog2N 8"
-       SFEC_CUT=sfec_pscl_sort``
-     - not run
-     - +412.0 ps in synthesis, 36,683 cells
-     - none
-   * - ``sfec_pscl_beta``
-     - ``SFEC_TOP=sfec_pscl_beta SFEC_PARAMETERS="Lanes 16 MaxLog2N 8"``
-     - not run
-     - +1,051.4 ps in synthesis, 36,171 cells
-     - none
+     - as in Layouts, tiles fenced in the middle
+     - global routing without overflow; detailed routing not run
+     - not reached
+     - one (global routing overflow)
    * - ``sfec_polar_build`` at the sizes of ``sfec_penc``
      - ``SFEC_TOP=sfec_polar_build SFEC_PARAMETERS="MaxLog2N 9 Lanes 16"``
-     - not run
-     - 40,896 cells after synthesis
-     - none
-   * - ``sfec_penc_code`` without ``sfec_polar_build``
-     - ``SFEC_TOP=sfec_penc_code SFEC_CUT=sfec_polar_build``
-     - not run
-     - 39,373 cells after synthesis
-     - none
+     - every net routed, 0 DRC
+     - BC hold −0.9 ps
+     - one

@@ -92,9 +92,9 @@ target names are in the design notes (Measured results).
 | Synthesis of each unit, slow corner, before placement | 3.0 ns | met, least slack +114.6 ps (`sfec_dma_read`, the read engine of `sfec_dma`) | `make synth SFEC_TOP=<unit>` |
 | Synthesis of `sfec_top`, 384 lanes | 3.0 ns | met, +473.2 ps, 2,875,535 cells, 1,057 macros | `make synth` |
 | Synthesis of the reduced top | 3.0 ns | met, +473.2 ps, 1,167,141 cells | `make synth SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` |
-| Layout of every piece | every net routed, no router DRC, no negative slack at WC and BC | 29 of 38 pieces clean, least WC setup slack +15 ps | `make pnr` with the variables of the design notes |
+| Layout of every piece | every net routed, no router DRC, no negative slack at WC and BC | 34 of 38 pieces clean, least WC setup slack +15 ps | `make pnr` with the variables of the design notes |
 | Gate-level runs on the reduced top | test `gate` passes, every control output known from X | both pass, 7 jobs in 2,190 cycles as on the RTL, ID read after 86 cycles | `make gate-test`, `make gate-reset` at its sizes |
-| CI on a clean clone, two cores | half an hour (aim) | 39 min 42 s, 180 of 180 targets passed, 1-minute load average 0.18 at the start, 8-core machine | `.ci/run` under `taskset -c 0,1` |
+| CI on a clean clone, two cores | half an hour (aim) | 39 min 42 s on the tree before the rate recovery's beat buffer groups, 180 of 180 targets passed, 1-minute load average 0.18 at the start, 8-core machine | `.ci/run` under `taskset -c 0,1` |
 
 Every layout runs from the one `syn/config.mk` and `syn/constraint.sdc`, the large
 units in pieces and `sfec_ldcore`, `sfec_ldctl` and `sfec_pscl` at reduced sizes, as
@@ -102,8 +102,8 @@ is the reduced top of the gate-level runs (design notes, Layout pieces).
 
 ## Known issues
 
-- `make pnr` is not passed, because 9 layout pieces have no clean layout yet (design notes, Layout status).
-- Both top-level netlists and the gate-level runs predate the last host fetch changes and three RAM group changes (design notes, Top-level synthesis).
+- `make pnr` is not passed: `sfec_harq_writer`, the rest of `sfec_ldrr`, `sfec_pscl_llr` and `sfec_polar_build` at the encoder's sizes have no clean layout yet (design notes, Layout status).
+- Both top-level netlists and the gate-level runs predate the last host fetch changes and four RAM group changes (design notes, Top-level synthesis).
 - The full-size top has no gate-level run, as its netlist needs about 32 GB in Icarus (verification notes, Gate-level tests).
 - The DMA read buffer's half-cycle read address path is the worst path of both tops (design notes, Unit synthesis).
 - Paths between the layout pieces of a unit are timed only in the unit's synthesis (design notes, Layout pieces).
