@@ -1386,6 +1386,14 @@ Test targets
        processes that were never poisoned combine, and a job not ordered against the
        clear may combine or fail. The test fails when a step it aims at one side of the
        clear falls on the other.
+   * - ``test-top-harq-payload-error-held``
+     - a single-block retransmission and a single-block first transmission whose payload
+       write gets SLVERR or DECERR while every HARQ write of the job awaits its B
+       response, held until the error has been answered. Neither job may poison its
+       region. The retransmission behind the first must combine, the second must clear
+       the poisoned entry that its region covers so that the retransmission behind it
+       combines, and retransmissions on a third process combine throughout. Each held job
+       must issue its completion record after its last HARQ write response.
    * - ``test-top-throughput-retx1``
      - 200 single-block retransmissions at Z = 384, each on its own process,
        combining with write-back over values stored by an untimed first pass, at the
@@ -1663,9 +1671,11 @@ What is not verified
 - HARQ reads cannot be given to one job where the stored spans of jobs in flight
   overlap, so a read by a HARQ_DEP job is found by the per-beat count and named only
   where no other job in flight shares the beat (see Top-level harness).
-- A payload write error that arrives while HARQ writes of the same job are still
-  outstanding has no test. ``test-top-rev2-late-payload-error`` covers a payload
-  error after them.
+- A payload write error that arrives while HARQ writes of the same job await their B
+  responses is tested only on single-block jobs whose whole write-back is already on
+  the bus (``test-top-harq-payload-error-held``). An error that arrives while a block
+  is still issuing its write-back, or one that reaches a multi-block job after all its
+  blocks have passed the HARQ stage, has no test.
 - py3gpp 0.6.0's ``nrLDPCEncode`` fails for BG2 with Z of 64 or less, so the vector
   scripts call py3gpp's own row-by-row encoder with the right lifting set there. For
   long blocks they use a table-driven CRC, checked against ``nrCRCEncode`` on a

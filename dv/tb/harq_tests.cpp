@@ -546,6 +546,137 @@ void test_clear_flight(Env& env) {
   env.finish();
 }
 
+// PAYLOAD ERROR WHILE THE JOB'S HARQ WRITES AWAIT B
+// In each round the held job's payload responses wait until every HARQ burst of its write-back
+// is on the bus, and its HARQ responses wait until the payload error has been answered and the
+// round's delay has passed. Its only block passed the HARQ stage before any error was known, so
+// it skips nothing, and its decision, taken after the error, must neither poison its region nor
+// stop a first transmission from clearing the entry it covers.
+void test_payload_error_held(Env& env) {
+  start_case(env);
+  static constexpr uint64_t kDelays[] = {200, 0};
+  static constexpr uint8_t kResponses[] = {2, 3};  // SLVERR, DECERR
+  static constexpr uint64_t kPayloadHoldLimit = 20000;
+  struct Round {
+    Job* job = nullptr;
+    uint64_t delay = 0;
+    uint64_t issued_beats = 0;
+    uint64_t payload_held_since = 0;
+    uint64_t error_cycle = 0;
+    uint64_t issued_at_error = 0;
+    bool outstanding_at_error = false;
+    size_t harq_hold = 0;
+  };
+  std::array<Round, 2> rounds;
+  auto out_range = [](Job& job) -> Range { return {job.key("out_addr"), job.key("out_addr") + job.key("tbs") / 8}; };
+  auto write_back_beats = [](const Job& job) {
+    return uint64_t(job.plan.c) * ((job.plan.new_span * 6ull + 511) / 512);
+  };
+  auto status = [](const Job& job) { return int(job.record[0] >> 16 & 0xFF); };
+
+  Job& poison = env.job("poison1");
+  poison.expect_status = SFEC_STATUS_AXI_ERROR;
+  add_error(env, true, 1, harq_range(poison), poison.id);
+  env.job("dep1").expect_status = SFEC_STATUS_HARQ_DEP;
+
+  for (size_t r = 0; r < rounds.size(); r++) {
+    Round& round = rounds[r];
+    round.job = &env.job("held" + std::to_string(r));
+    round.delay = kDelays[r];
+    round.job->expect_status = SFEC_STATUS_AXI_ERROR;
+    add_error(env, true, 2, out_range(*round.job), round.job->id, 0, kResponses[r]);
+  }
+
+  // The holds of a round are placed once the earlier writers of its region have completed
+  auto arm = [&env, out_range, write_back_beats](Round& round) {
+    BHold payload;
+    payload.range = out_range(*round.job);
+    payload.id = 2;
+    payload.release = [&env, &round, write_back_beats] {
+      if (round.payload_held_since == 0) round.payload_held_since = env.sim.cycle;
+      return round.issued_beats >= write_back_beats(*round.job) ||
+             env.sim.cycle >= round.payload_held_since + kPayloadHoldLimit;
+    };
+    env.axi.b_holds.push_back(payload);
+
+    BHold harq;
+    harq.range = harq_range(*round.job);
+    harq.id = 1;
+    harq.release = [&env, &round] {
+      return round.job->error_response != 0 && env.sim.cycle >= round.job->error_response + round.delay;
+    };
+    round.harq_hold = env.axi.b_holds.size();
+    env.axi.b_holds.push_back(harq);
+  };
+
+  auto issue = env.axi.on_write_issue;
+  env.axi.on_write_issue = [&rounds, issue](int id, uint64_t address, int beats) {
+    for (Round& round : rounds)
+      if (id == 1 && round.job->posted && !round.job->done &&
+          harq_range(*round.job).overlaps(address, address + 64ull * beats))
+        round.issued_beats += beats;
+    issue(id, address, beats);
+  };
+  auto done = env.axi.on_write_done;
+  env.axi.on_write_done = [&env, &rounds, done, out_range](const WriteBurst& burst) {
+    done(burst);
+    for (Round& round : rounds) {
+      if (burst.id != 2 || !burst.resp || round.error_cycle) continue;
+      if (!out_range(*round.job).overlaps(burst.address, burst.address + 64ull * burst.beats)) continue;
+      round.error_cycle = env.sim.cycle;
+      round.issued_at_error = round.issued_beats;
+      round.outstanding_at_error = env.monitor.harq_write_outstanding(harq_range(*round.job));
+    }
+  };
+
+  int first = rounds[0].job->id, second = rounds[1].job->id;
+  env.run_jobs(jobs_between(env, 0, first), env.sim.watchdog);
+  arm(rounds[0]);
+  env.run_jobs(jobs_between(env, first, second), env.sim.watchdog);
+  arm(rounds[1]);
+  env.run_jobs(jobs_between(env, second, int(env.jobs.size())), env.sim.watchdog);
+  require_hit(env);
+
+  for (Round& round : rounds) {
+    Job& job = *round.job;
+    const char* name = job.name.c_str();
+    const BHold& held = env.axi.b_holds[round.harq_hold];
+    uint64_t beats = write_back_beats(job);
+    if (round.issued_at_error < beats)
+      env.sim.fail("job %s had issued %llu of its %llu HARQ beats when its payload error was answered; the case does "
+                   "not test an error behind a whole write-back",
+                   name, (unsigned long long)round.issued_at_error, (unsigned long long)beats);
+    if (!round.outstanding_at_error || held.held == 0)
+      env.sim.fail("no HARQ write of job %s was awaiting B when its payload error was answered", name);
+    if (!held.released || held.release_cycle < round.error_cycle + round.delay)
+      env.sim.fail("the HARQ responses of job %s were let go in cycle %llu, before the payload error of cycle %llu "
+                   "and %llu cycles more",
+                   name, (unsigned long long)held.release_cycle, (unsigned long long)round.error_cycle,
+                   (unsigned long long)round.delay);
+    if (job.errors.writeback_incomplete)
+      env.sim.fail("job %s left part of its write-back unwritten or unacknowledged, although its only block passed "
+                   "the HARQ stage before the payload error", name);
+    if (job.record_cycle <= job.last_harq_ack)
+      env.sim.fail("job %s issued its completion record in cycle %llu, before the B response of its last HARQ write "
+                   "in cycle %llu", name, (unsigned long long)job.record_cycle, (unsigned long long)job.last_harq_ack);
+    env.sim.note("job %s: %llu HARQ beats on the bus, payload error answered in cycle %llu, HARQ responses held "
+                 "%llu ready cycles and let go in cycle %llu, completion record in cycle %llu",
+                 name, (unsigned long long)round.issued_beats, (unsigned long long)round.error_cycle,
+                 (unsigned long long)held.held, (unsigned long long)held.release_cycle,
+                 (unsigned long long)job.record_cycle);
+  }
+
+  // Both held jobs leave their regions combinable, and the other process is untouched
+  for (const char* name : {"next0", "next1", "side1", "side2"})
+    if (status(env.job(name)) == SFEC_STATUS_HARQ_DEP)
+      env.sim.fail("job %s completed HARQ_DEP, but no poisoning error came ahead of the decision on its region", name);
+  for (auto& region : env.harq.regions())
+    env.sim.fail("the model still holds a poisoned entry 0x%010llx..0x%010llx at the end",
+                 (unsigned long long)region.begin, (unsigned long long)region.end);
+  check_sticky(env, false, "at the end");
+  env.finish();
+}
+
 // THROUGHPUT OF RETRANSMISSIONS
 // The first transmissions fill the soft buffers and are not timed. The counters are cleared
 // before the retransmissions are posted.
@@ -626,6 +757,7 @@ const std::vector<TestEntry> kHarqTests = {
     {"harq-tag-wrap", test_tag_wrap, 8000000},
     {"harq-sticky-order", test_sticky_order, 1000000},
     {"harq-clear-flight", test_clear_flight, 2000000},
+    {"harq-payload-error-held", test_payload_error_held, 400000},
     {"throughput-retx1", test_retx_throughput, 1500000},
     {"throughput-z96", test_retx_throughput, 1500000},
     {"throughput-z192", test_retx_throughput, 1500000},
