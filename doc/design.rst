@@ -1535,7 +1535,8 @@ units not yet laid out it fails on their missing reports.
   repaired hold on global-route parasitics.
 - The repair aims 5 ps over zero on every endpoint (``HOLD_SLACK_MARGIN``), because
   detailed routing then took about 1 ps from four flop-to-flop paths of ``sfec_host``
-  that the repair had left at zero.
+  that the repair had left at zero. Two pieces lost up to 7.4 ps of that margin at BC
+  and take 10 ps (Layout pieces).
 - ``SFEC_CORES`` sets the flow's thread count. Detailed routing of ``sfec_host``
   peaked at 9.7 GB with 4 threads, as with 8.
 - Port pins may take every track (``PLACE_PINS_ARGS``), because the interface ports of
@@ -1602,7 +1603,7 @@ more) and the store 21,182, so every piece stays below 40,000 cells.
      - 24,405, 19,045, 14,916, 13,714, 38,140
      - ``SFEC_TOP=sfec_ldrr_transpose`` and likewise, ``SFEC_TOP=sfec_ldrr
        SFEC_CUT="sfec_ldrr_transpose sfec_ldrr_store sfec_ldrr_align
-       sfec_ldrr_readout"``
+       sfec_ldrr_readout" HOLD_SLACK_MARGIN=10``
    * - ``sfec_harq``
      - merge, track and writer, and the unit without these three (front, reader)
      - 33,279, 21,620, 21,285, 28,562
@@ -1639,15 +1640,16 @@ more) and the store 21,182, so every piece stays below 40,000 cells.
        sfec_pfront_recover"``
    * - ``sfec_pscl``
      - at 16 processing elements per path and N up to 256: the lanes of one path
-       (``sfec_pscl_llr_path``, eight alike), ``sfec_pscl_llr`` without them (path
-       memory, its registers, operation decode), ``sfec_pscl_paths`` without its
-       sorter, the sorter, ``sfec_pscl_beta``, ``sfec_pscl_load``,
-       ``sfec_pscl_order``, and the unit without the last five (walk, result)
-     - 11,187 (89,496 for the eight), 18,577 and 23 tiles, 36,683, 11,878, 36,171,
-       25,416, 13,575, 31,636
+       (``sfec_pscl_llr_path``, eight alike), ``sfec_pscl_llr`` whole at 8 processing
+       elements per path (path memory, its registers, operation decode and the eight
+       paths), ``sfec_pscl_paths`` without its sorter, the sorter, ``sfec_pscl_beta``,
+       ``sfec_pscl_load``, ``sfec_pscl_order``, and the unit without the last five
+       (walk, result)
+     - 11,187 (89,496 for the eight), 48,889 at 8, 36,683, 11,878, 36,171, 25,416,
+       13,575, 31,636
      - ``SFEC_TOP=sfec_pscl_llr_path SFEC_PARAMETERS="Lanes 16 MaxLog2N 8"``,
-       ``SFEC_TOP=sfec_pscl_llr SFEC_PARAMETERS="Lanes 16 MaxLog2N 8"
-       SFEC_CUT=sfec_pscl_llr_path``, ``SFEC_TOP=sfec_pscl_paths
+       ``SFEC_TOP=sfec_pscl_llr SFEC_PARAMETERS="Lanes 8 MaxLog2N 8"``,
+       ``SFEC_TOP=sfec_pscl_paths
        SFEC_PARAMETERS="Lanes 16 MaxLog2N 8" SFEC_CUT=sfec_pscl_sort``,
        ``SFEC_TOP=sfec_pscl_sort``, ``SFEC_TOP=sfec_pscl_beta SFEC_PARAMETERS="Lanes
        16 MaxLog2N 8"`` and likewise for ``sfec_pscl_load``,
@@ -1658,9 +1660,9 @@ more) and the store 21,182, so every piece stays below 40,000 cells.
      - ``sfec_polar_build`` at this unit's sizes, ``sfec_penc_code`` without it, and
        the unit without ``sfec_penc_code`` (job control, result writer)
      - 40,896, 39,373, 4,430
-     - ``SFEC_TOP=sfec_polar_build SFEC_PARAMETERS="MaxLog2N 9 Lanes 16"``,
-       ``SFEC_TOP=sfec_penc_code SFEC_CUT=sfec_polar_build``, ``SFEC_TOP=sfec_penc
-       SFEC_CUT=sfec_penc_code``
+     - ``SFEC_TOP=sfec_polar_build SFEC_PARAMETERS="MaxLog2N 9 Lanes 16"
+       HOLD_SLACK_MARGIN=10``, ``SFEC_TOP=sfec_penc_code SFEC_CUT=sfec_polar_build``,
+       ``SFEC_TOP=sfec_penc SFEC_CUT=sfec_penc_code``
 
 - Four pieces are 2% to 9% over 40,000 cells: the TB table, the two sizes of
   ``sfec_polar_build`` and ``sfec_pfront_recover`` without its table. Each is one
@@ -1678,11 +1680,16 @@ more) and the store 21,182, so every piece stays below 40,000 cells.
   more than the pin positions of the die that 40% utilization gives, so its layout
   sets the flow's ``CORE_UTILIZATION`` to 25.
 - The ``sfec_pscl`` figures are from each piece's own ``make synth`` with the
-  variables above, and the eight pieces together hold all of the reduced unit's logic.
-  Most of the cells of ``sfec_pscl_llr`` without its lanes are buffers that copy the
-  memory data and the flop stages to the ports of the eight cut instances. The rest of
-  the unit with ``sfec_pscl_order`` left in has 43,770 cells, so the ordering is a
-  piece of its own.
+  variables above. The rest of the unit with ``sfec_pscl_order`` left in has 43,770
+  cells, so the ordering is a piece of its own.
+- ``sfec_pscl_llr`` at 16 processing elements per path without its lanes (18,577
+  cells and 23 tiles, most of the cells buffers that copy the memory data and the flop
+  stages to the cut instances) has 22,837 ports. The die that their pins need, 307 um
+  wide, took more than 21.7 GB in detailed routing (Layouts), so the module is laid
+  out whole at 8 processing elements per path, its smallest size, where it has 48,889
+  cells, 22% over 40,000, and meets 3.0 ns with +416.9 ps before placement (``make synth
+  SFEC_TOP=sfec_pscl_llr SFEC_PARAMETERS="Lanes 8 MaxLog2N 8"``). Its own logic at 16
+  processing elements per path has no layout.
 - Every other piece with parameters or a cut has been read and cut as above (the
   first step of ``make synth``, with the same variables). Apart from those of
   ``sfec_pscl``, no piece has been synthesized alone except as the first step of its
@@ -2211,6 +2218,58 @@ The layouts so far, from ``make pnr-report`` over their build folders:
      - 0
      - 37 min, 13.0 GB
      - ``make pnr SFEC_TOP=sfec_pscl_beta SFEC_PARAMETERS="Lanes 16 MaxLog2N 8"``
+   * - ``sfec_ldrr`` without its four pieces, third layout, LLR beat buffer in groups
+     - 47,633 and 6 macros, 7,985 um2
+     - every net routed, 0 router DRC violations, BC hold missed
+     - +622 / +55 ps
+     - +604 / −2.4 ps, TNS −4.6 ps (flop to flop, clock skew)
+     - 0
+     - 39 min, 17.3 GB
+     - ``make pnr SFEC_TOP=sfec_ldrr SFEC_CUT="sfec_ldrr_transpose sfec_ldrr_store
+       sfec_ldrr_align sfec_ldrr_readout"``
+   * - ``sfec_polar_build`` at the sizes of ``sfec_penc``, second layout, hold repaired
+       to 10 ps
+     - 40,973, 4,779 um2
+     - every net routed, clean
+     - +508 / +60 ps
+     - +1,772 / +7 ps
+     - 0
+     - 1 h 25 min, 23.8 GB
+     - ``make pnr SFEC_TOP=sfec_polar_build SFEC_PARAMETERS="MaxLog2N 9 Lanes 16"
+       HOLD_SLACK_MARGIN=10``
+   * - ``sfec_harq_writer``, third layout, as the second with four router threads
+     - 30,407 after synthesis and 64 macros
+     - global routing without overflow; detailed routing killed for memory at 22.9 GB
+       in its first pass
+     - not reached
+     - not reached
+     - not reached
+     - 20 min to global routing
+     - as the second, with ``SFEC_CORES=4`` for detailed routing
+   * - ``sfec_pscl_llr`` without its lanes, second layout run on, six router threads
+     - 18,577 after synthesis and 23 macros
+     - detailed routing killed for memory at 21.7 GB in its first pass
+     - not reached
+     - not reached
+     - not reached
+     - 7 min to global routing
+     - as the second, with ``SFEC_CORES=6`` for detailed routing
+   * - ``sfec_ldrr`` without its four pieces, fourth layout, hold repaired to 10 ps
+     - 48,262 and 6 macros, 8,031 um2
+     - every net routed, clean
+     - +626 / +67 ps
+     - +599 / +7 ps
+     - 0
+     - 40 min, 17.3 GB
+     - the same with ``HOLD_SLACK_MARGIN=10``
+   * - ``sfec_pscl_llr`` whole at 8 lanes and N up to 256
+     - 54,194 and 10 macros, 7,482 um2
+     - every net routed, clean
+     - +134 / +60 ps
+     - +1,135 / +4 ps
+     - 0
+     - 1 h 2 min, 19.7 GB
+     - ``make pnr SFEC_TOP=sfec_pscl_llr SFEC_PARAMETERS="Lanes 8 MaxLog2N 8"``
 
 The clean layouts ran from ``syn/config.mk`` and ``syn/constraint.sdc`` of the current
 tree, ``sfec_host``, ``sfec_tbcrc_enc`` and ``sfec_ldctl_engine`` with
@@ -2338,15 +2397,37 @@ with four threads and was held for 1 hour 38 minutes at the start of detailed
 routing, which is left out of its time. Detailed routing took 37 minutes at a peak of
 14.8 GB. Its worst setup slack at WC, +15 ps, is the least of any clean layout; its
 path was not read.
-``sfec_pscl_llr`` without its lanes has 22,837 ports and would need about 1,100 um
-of die edge, the edge that about 4.5% utilization gives. It has not been laid out.
+The third layout of the rest of ``sfec_ldrr``, the first with its beat buffer in
+groups, missed BC hold by 2.4 ps on a flop-to-flop path through clock skew, as the
+first missed by 1.7 ps. Its fourth repaired hold to 10 ps (``HOLD_SLACK_MARGIN=10``,
+5,211 buffers for 4,851 endpoints after the clock tree) and is clean. It started from
+the synthesis of the third, which its time leaves out. The second layout of
+``sfec_polar_build`` at the encoder's sizes took the same margin after the first had
+missed BC hold by 0.9 ps, and is clean. Its detailed routing peaked at 23.8 GB, alone
+on the machine.
+
+``sfec_pscl_llr`` without its lanes has 22,837 ports and needs about 1,100 um of die
+edge, the edge that about 4.5% utilization gives. Its first layout stopped in global
+routing with its tiles packed in a corner. The second, with the tiles fenced in the
+middle of the die and the cells spread, routed globally without overflow, and its
+detailed routing was killed for memory at 21.7 GB in the first pass with six threads.
+``sfec_harq_writer`` has 64 tiles, and its global routing ended without overflow at
+20% utilization, on a 335 um die, where 25% had overflowed. Its detailed routing was
+killed at 23.2 GB with eight threads and at 22.9 GB with four. At 10% of the first
+pass the writer's router held 17.4 GB with eight threads and 16.5 GB with four, so
+the memory follows the die rather than the thread count. These two dies hold 8.4 and
+9.1 million V1 shapes of the power grid, against 1.0 to 1.2 million on the dies of
+about 100 um that routed in 13 to 14 GB. ``sfec_pscl_llr`` whole at 8 lanes has 10
+tiles on a 135 um die, and its detailed routing took 37 minutes at 19.7 GB.
 
 Layout status
 ~~~~~~~~~~~~~
 
-Of the 38 pieces under Layout pieces, 34 have a clean layout (Layouts). The 4 below
-have none yet, so ``make pnr`` is not passed. The layouts of this tree ran with eight
-router threads, one router at a time, except where the table says otherwise.
+Of the 38 pieces under Layout pieces, 37 have a clean layout (Layouts).
+``sfec_harq_writer`` has none after two attempts, so ``make pnr`` is not passed. The
+16-lane ``sfec_pscl_llr`` without its lanes, which the whole module at 8 lanes
+replaced, is listed with it. The layouts of this tree ran with eight router threads,
+one router at a time, except where the table says otherwise.
 
 .. list-table::
    :header-rows: 1
@@ -2358,24 +2439,13 @@ router threads, one router at a time, except where the table says otherwise.
      - Attempts counted
    * - ``sfec_harq_writer``
      - ``SFEC_TOP=sfec_harq_writer CORE_UTILIZATION=20 MACRO_PLACE_HALO="10 2"``
-     - global routing without overflow; detailed routing needs more than 23 GB at eight
-       threads
+     - global routing without overflow; detailed routing killed for memory at 22.9 GB
+       with four threads, 23.2 GB with eight
      - not reached
-     - one (global routing overflow at 25% utilization)
-   * - ``sfec_ldrr`` without its four pieces
-     - ``SFEC_TOP=sfec_ldrr SFEC_CUT="sfec_ldrr_transpose sfec_ldrr_store
-       sfec_ldrr_align sfec_ldrr_readout"``
-     - on this tree (beat buffer in groups) global routing, 4,590 hold buffers
-       against 6,453 before; detailed routing not run
-     - BC hold −1.7 ps on the earlier tree
-     - two on the earlier tree, none on this one
-   * - ``sfec_pscl_llr`` without its lanes
+     - two (global routing overflow at 25% utilization, memory at 20%)
+   * - ``sfec_pscl_llr`` at 16 lanes without its lanes
      - as in Layouts, tiles fenced in the middle
-     - global routing without overflow; detailed routing not run
+     - global routing without overflow; detailed routing killed for memory at 21.7 GB
+       with six threads
      - not reached
-     - one (global routing overflow)
-   * - ``sfec_polar_build`` at the sizes of ``sfec_penc``
-     - ``SFEC_TOP=sfec_polar_build SFEC_PARAMETERS="MaxLog2N 9 Lanes 16"``
-     - every net routed, 0 DRC
-     - BC hold −0.9 ps
-     - one
+     - two (global routing overflow, memory)
