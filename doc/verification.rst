@@ -63,6 +63,13 @@ Running the tests
   recompiling the encoder's files of the top) and ``make formal-host_fetch`` (128).
   An earlier tree, before the RAM groups of the TB CRC payload store, the polar LLR
   store and the encoder, took 34 min 21 s and 55.2 processor-minutes the same way.
+- On the tree with the rate recovery's beat buffer in groups and
+  ``test-top-harq-payload-error-held``, ``.ci/run`` on a clean clone under
+  ``taskset -c 0,1`` with an empty home folder took 28 min 49 s, all 181 targets
+  passed with 46.7 processor-minutes in the targets, and coverage was unchanged. The
+  reduced top's synthesis ran on the other six cores of the 8-core machine
+  throughout, and the 1-minute load average was 1.10 at the start, so this is not a
+  figure of an idle machine.
 
 Reference model
 ---------------

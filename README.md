@@ -94,7 +94,7 @@ target names are in the design notes (Measured results).
 | Synthesis of the reduced top | 3.0 ns | met, +473.2 ps, 1,167,141 cells | `make synth SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` |
 | Layout of every piece | every net routed, no router DRC, no negative slack at WC and BC | 37 of 38 pieces clean, `sfec_harq_writer` not, least WC setup slack +15 ps | `make pnr` with the variables of the design notes |
 | Gate-level runs on the reduced top | test `gate` passes, every control output known from X | both pass, 7 jobs in 2,190 cycles as on the RTL, ID read after 86 cycles | `make gate-test`, `make gate-reset` at its sizes |
-| CI on a clean clone, two cores | half an hour (aim) | 39 min 42 s on the tree before the rate recovery's beat buffer groups, 180 of 180 targets passed, 1-minute load average 0.18 at the start, 8-core machine | `.ci/run` under `taskset -c 0,1` |
+| CI on a clean clone, two cores | half an hour (aim) | 39 min 42 s idle on the tree before the rate recovery's beat buffer groups, 180 of 180 targets passed, 1-minute load average 0.18 at the start, 8-core machine; this tree 28 min 49 s, 181 of 181, beside a synthesis on the other six cores | `.ci/run` under `taskset -c 0,1` |
 
 Every layout runs from the one `syn/config.mk` and `syn/constraint.sdc`, the large
 units in pieces and `sfec_ldcore`, `sfec_ldctl` and `sfec_pscl` at reduced sizes, as
