@@ -1401,6 +1401,14 @@ Test targets
        the poisoned entry that its region covers so that the retransmission behind it
        combines, and retransmissions on a third process combine throughout. Each held job
        must issue its completion record after its last HARQ write response.
+   * - ``test-top-harq-payload-error-multi``
+     - the rounds of ``test-top-harq-payload-error-held`` with a two-block
+       retransmission and a three-block first transmission. The error falls on the
+       payload burst that holds block 0's first bits, and it is answered after every
+       block of the job has issued its whole write-back while a HARQ write of the job
+       awaits its B response. No block skips its write-back, so neither job may poison
+       its region, and the jobs behind them are checked as in the single-block test.
+       The test fails when a block has issued only part of its write-back at the error.
    * - ``test-top-throughput-retx1``
      - 200 single-block retransmissions at Z = 384, each on its own process,
        combining with write-back over values stored by an untimed first pass, at the
@@ -1679,10 +1687,13 @@ What is not verified
   overlap, so a read by a HARQ_DEP job is found by the per-beat count and named only
   where no other job in flight shares the beat (see Top-level harness).
 - A payload write error that arrives while HARQ writes of the same job await their B
-  responses is tested only on single-block jobs whose whole write-back is already on
-  the bus (``test-top-harq-payload-error-held``). An error that arrives while a block
-  is still issuing its write-back, or one that reaches a multi-block job after all its
-  blocks have passed the HARQ stage, has no test.
+  responses is tested only after every block of the job has issued its whole
+  write-back, on one block (``test-top-harq-payload-error-held``) and on two and
+  three blocks (``test-top-harq-payload-error-multi``). An error that arrives while a
+  block is still issuing its write-back has no test. In both tests the held job's
+  payload response is ready only after its whole write-back is on the bus, so the
+  hold that waits for this never delays it. A copy of the harness without that hold
+  gives the same cycles.
 - py3gpp 0.6.0's ``nrLDPCEncode`` fails for BG2 with Z of 64 or less, so the vector
   scripts call py3gpp's own row-by-row encoder with the right lifting set there. For
   long blocks they use a table-driven CRC, checked against ``nrCRCEncode`` on a

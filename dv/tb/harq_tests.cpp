@@ -549,10 +549,11 @@ void test_clear_flight(Env& env) {
 // PAYLOAD ERROR WHILE THE JOB'S HARQ WRITES AWAIT B
 // In each round the held job's payload responses wait until every HARQ burst of its write-back
 // is on the bus, and its HARQ responses wait until the payload error has been answered and the
-// round's delay has passed. Its only block passed the HARQ stage before any error was known, so
-// it skips nothing, and its decision, taken after the error, must neither poison its region nor
-// stop a first transmission from clearing the entry it covers.
-void test_payload_error_held(Env& env) {
+// round's delay has passed. Every block passed the HARQ stage before any error was known, so
+// none skips, and the decision, taken after the error, must neither poison the region nor stop
+// a first transmission from clearing the entry it covers. The multi-block case puts the error
+// on block 0's first payload burst, the one that makes later blocks skip when it comes early.
+void payload_error_held(Env& env, uint32_t min_blocks) {
   start_case(env);
   static constexpr uint64_t kDelays[] = {200, 0};
   static constexpr uint8_t kResponses[] = {2, 3};  // SLVERR, DECERR
@@ -561,17 +562,17 @@ void test_payload_error_held(Env& env) {
     Job* job = nullptr;
     uint64_t delay = 0;
     uint64_t issued_beats = 0;
+    std::vector<uint64_t> block_beats;
     uint64_t payload_held_since = 0;
     uint64_t error_cycle = 0;
-    uint64_t issued_at_error = 0;
+    std::vector<uint64_t> blocks_at_error;
     bool outstanding_at_error = false;
     size_t harq_hold = 0;
   };
   std::array<Round, 2> rounds;
   auto out_range = [](Job& job) -> Range { return {job.key("out_addr"), job.key("out_addr") + job.key("tbs") / 8}; };
-  auto write_back_beats = [](const Job& job) {
-    return uint64_t(job.plan.c) * ((job.plan.new_span * 6ull + 511) / 512);
-  };
+  auto block_write_beats = [](const Job& job) { return (job.plan.new_span * 6ull + 511) / 512; };
+  auto write_back_beats = [block_write_beats](const Job& job) { return job.plan.c * block_write_beats(job); };
   auto status = [](const Job& job) { return int(job.record[0] >> 16 & 0xFF); };
 
   Job& poison = env.job("poison1");
@@ -584,7 +585,10 @@ void test_payload_error_held(Env& env) {
     round.job = &env.job("held" + std::to_string(r));
     round.delay = kDelays[r];
     round.job->expect_status = SFEC_STATUS_AXI_ERROR;
-    add_error(env, true, 2, out_range(*round.job), round.job->id, 0, kResponses[r]);
+    round.block_beats.assign(round.job->key("c"), 0);
+    Range errored = out_range(*round.job);
+    if (min_blocks > 1) errored.hi = errored.lo + 1;
+    add_error(env, true, 2, errored, round.job->id, 0, kResponses[r]);
   }
 
   // The holds of a round are placed once the earlier writers of its region have completed
@@ -611,10 +615,16 @@ void test_payload_error_held(Env& env) {
 
   auto issue = env.axi.on_write_issue;
   env.axi.on_write_issue = [&rounds, issue](int id, uint64_t address, int beats) {
-    for (Round& round : rounds)
-      if (id == 1 && round.job->posted && !round.job->done &&
-          harq_range(*round.job).overlaps(address, address + 64ull * beats))
-        round.issued_beats += beats;
+    for (Round& round : rounds) {
+      Job& job = *round.job;
+      if (id != 1 || !job.posted || job.done || !harq_range(job).overlaps(address, address + 64ull * beats)) continue;
+      round.issued_beats += beats;
+      uint64_t stride = 64 * job.key("stride");
+      for (int beat = 0; beat < beats; beat++) {
+        uint64_t block = (address + 64ull * beat - job.key("harq_addr")) / stride;
+        if (block < round.block_beats.size()) round.block_beats[block]++;
+      }
+    }
     issue(id, address, beats);
   };
   auto done = env.axi.on_write_done;
@@ -624,7 +634,7 @@ void test_payload_error_held(Env& env) {
       if (burst.id != 2 || !burst.resp || round.error_cycle) continue;
       if (!out_range(*round.job).overlaps(burst.address, burst.address + 64ull * burst.beats)) continue;
       round.error_cycle = env.sim.cycle;
-      round.issued_at_error = round.issued_beats;
+      round.blocks_at_error = round.block_beats;
       round.outstanding_at_error = env.monitor.harq_write_outstanding(harq_range(*round.job));
     }
   };
@@ -641,11 +651,14 @@ void test_payload_error_held(Env& env) {
     Job& job = *round.job;
     const char* name = job.name.c_str();
     const BHold& held = env.axi.b_holds[round.harq_hold];
-    uint64_t beats = write_back_beats(job);
-    if (round.issued_at_error < beats)
-      env.sim.fail("job %s had issued %llu of its %llu HARQ beats when its payload error was answered; the case does "
-                   "not test an error behind a whole write-back",
-                   name, (unsigned long long)round.issued_at_error, (unsigned long long)beats);
+    if (job.plan.c < min_blocks)
+      env.sim.fail("job %s has %u code blocks, the case needs at least %u", name, job.plan.c, min_blocks);
+    uint64_t beats = block_write_beats(job);
+    for (size_t b = 0; b < round.blocks_at_error.size(); b++)
+      if (round.blocks_at_error[b] < beats)
+        env.sim.fail("block %zu of job %s had issued %llu of its %llu HARQ beats when the payload error was "
+                     "answered; the case does not test an error behind a whole write-back",
+                     b, name, (unsigned long long)round.blocks_at_error[b], (unsigned long long)beats);
     if (!round.outstanding_at_error || held.held == 0)
       env.sim.fail("no HARQ write of job %s was awaiting B when its payload error was answered", name);
     if (!held.released || held.release_cycle < round.error_cycle + round.delay)
@@ -654,14 +667,14 @@ void test_payload_error_held(Env& env) {
                    name, (unsigned long long)held.release_cycle, (unsigned long long)round.error_cycle,
                    (unsigned long long)round.delay);
     if (job.errors.writeback_incomplete)
-      env.sim.fail("job %s left part of its write-back unwritten or unacknowledged, although its only block passed "
+      env.sim.fail("job %s left part of its write-back unwritten or unacknowledged, although every block passed "
                    "the HARQ stage before the payload error", name);
     if (job.record_cycle <= job.last_harq_ack)
       env.sim.fail("job %s issued its completion record in cycle %llu, before the B response of its last HARQ write "
                    "in cycle %llu", name, (unsigned long long)job.record_cycle, (unsigned long long)job.last_harq_ack);
-    env.sim.note("job %s: %llu HARQ beats on the bus, payload error answered in cycle %llu, HARQ responses held "
-                 "%llu ready cycles and let go in cycle %llu, completion record in cycle %llu",
-                 name, (unsigned long long)round.issued_beats, (unsigned long long)round.error_cycle,
+    env.sim.note("job %s: %u blocks, %llu HARQ beats on the bus, payload error answered in cycle %llu, HARQ "
+                 "responses held %llu ready cycles and let go in cycle %llu, completion record in cycle %llu",
+                 name, job.plan.c, (unsigned long long)round.issued_beats, (unsigned long long)round.error_cycle,
                  (unsigned long long)held.held, (unsigned long long)held.release_cycle,
                  (unsigned long long)job.record_cycle);
   }
@@ -676,6 +689,9 @@ void test_payload_error_held(Env& env) {
   check_sticky(env, false, "at the end");
   env.finish();
 }
+
+void test_payload_error_held(Env& env) { payload_error_held(env, 1); }
+void test_payload_error_multi(Env& env) { payload_error_held(env, 2); }
 
 // THROUGHPUT OF RETRANSMISSIONS
 // The first transmissions fill the soft buffers and are not timed. The counters are cleared
@@ -758,6 +774,7 @@ const std::vector<TestEntry> kHarqTests = {
     {"harq-sticky-order", test_sticky_order, 1000000},
     {"harq-clear-flight", test_clear_flight, 2000000},
     {"harq-payload-error-held", test_payload_error_held, 400000},
+    {"harq-payload-error-multi", test_payload_error_multi, 400000},
     {"throughput-retx1", test_retx_throughput, 1500000},
     {"throughput-z96", test_retx_throughput, 1500000},
     {"throughput-z192", test_retx_throughput, 1500000},

@@ -27,7 +27,7 @@ TOPTB_LIST := \
 
 # HARQ poison table order and trimming, and retransmission throughput
 TOPTB_LIST += harq-ring-order:146 harq-trim:147 harq-trim-edges:148 harq-split-sticky:149 harq-table-random:153 \
-  harq-tag-wrap:154 harq-sticky-order:155 harq-clear-flight:157 harq-payload-error-held:160 \
+  harq-tag-wrap:154 harq-sticky-order:155 harq-clear-flight:157 harq-payload-error-held:160 harq-payload-error-multi:161 \
   throughput-retx1:150 throughput-z96:151 throughput-combine:152 throughput-z192:156 throughput-stall:158
 
 # Short encode jobs with a watchdog near their clean length, for the planted faults that stall
