@@ -1505,15 +1505,18 @@ at a peak of 13.1 GB.
 
 The gate-level runs use a reduced top (``Lanes`` 32, ``PsclLanes`` 16,
 ``PsclMaxLog2N`` 8), synthesized by ``make synth SFEC_LANES=32 SFEC_PSCL_LANES=16
-SFEC_PSCL_LOG2N=8``. On the current tree it maps to 1,167,141 cells and 316 macros in
-234,566 um2, in 1 hour 47 minutes at a peak of 5.5 GB on two cores beside the
-full-size run. Its worst slack is +473.2 ps on the mapped netlist and after electrical
-repair, with no violating endpoint, on the same half-cycle path as the full-size
-top. The paths out of the falling-edge registers have
-+1,202.7 ps. Both gate-level runs read this netlist and pass (verification notes,
-Gate-level tests).
+SFEC_PSCL_LOG2N=8``. On commit a0e96f6, whose ``rtl/`` is that of the release tree,
+it maps to 1,172,498 cells and 318 macros in 235,741 um2, in 47 minutes at a peak of
+5.5 GB beside a CI run and testbench builds. Its worst slack is +445.8 ps on the
+mapped netlist and after electrical repair, with no violating endpoint, on the
+half-cycle path from the route queue of the host's descriptor fetch into the
+falling-edge read-address registers of the DMA read buffer. The paths out of the
+falling-edge registers have +974.9 ps, the least from the read-address registers of
+the rate recovery's beat buffer groups. Both gate-level runs read this netlist
+and pass (verification notes, Gate-level tests). An earlier tree mapped to 1,167,141 cells
+with +473.2 ps.
 
-Both top-level netlists and the gate-level runs predate two later changes to the
+The full-size netlist predates two later changes to the
 host's fetch, the capped turn wait and the limit writes of the register block, and
 the RAM groups of the TB CRC payload store, the polar LLR store, the LDPC
 encoder's linear buffers and beat FIFO, and the rate recovery's beat buffer. The affected units have been synthesized

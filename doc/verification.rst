@@ -63,13 +63,13 @@ Running the tests
   recompiling the encoder's files of the top) and ``make formal-host_fetch`` (128).
   An earlier tree, before the RAM groups of the TB CRC payload store, the polar LLR
   store and the encoder, took 34 min 21 s and 55.2 processor-minutes the same way.
-- On the tree with the rate recovery's beat buffer in groups and
-  ``test-top-harq-payload-error-held``, ``.ci/run`` on a clean clone under
-  ``taskset -c 0,1`` with an empty home folder took 28 min 49 s, all 181 targets
-  passed with 46.7 processor-minutes in the targets, and coverage was unchanged. The
-  reduced top's synthesis ran on the other six cores of the 8-core machine
-  throughout, and the 1-minute load average was 1.10 at the start, so this is not a
-  figure of an idle machine.
+- On the tree with the rate recovery's beat buffer in groups and the two
+  ``test-top-harq-payload-error`` tests, ``.ci/run`` on a clean clone under
+  ``taskset -c 0,1`` with an empty home folder took 29 min 26 s, all 182 targets
+  passed with 47.8 processor-minutes in the targets, and coverage was unchanged (95.5%
+  lines, 98.5% branches, 33 of 33 cover points). ``make gate-test`` ran on the other
+  six cores of the 8-core machine throughout, and the 1-minute load average was 1.16
+  at the start, so this is not a figure of an idle machine.
 
 Reference model
 ---------------
@@ -1622,15 +1622,18 @@ compiles them. ``GATE_JOBS`` sets the compile jobs and ``GATE_OPT`` (``-O0``) th
 C++ optimization, because the test runs about 2,000 cycles. Icarus needs about 11 kB
 of memory per cell.
 
-Both runs read the reduced top of this tree, synthesized with ``make synth
-SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8`` to 1,167,141 cells and 316 macros
-(design notes, Top-level synthesis), with 70 kept modules of 5,000 cells or more. The
+Both runs read the reduced top of commit a0e96f6, whose ``rtl/`` is that of the
+release tree, synthesized with ``make synth SFEC_LANES=32 SFEC_PSCL_LANES=16
+SFEC_PSCL_LOG2N=8`` to 1,172,498 cells and 318 macros (design notes, Top-level
+synthesis). On the earlier tree's netlist of 1,167,141 cells, with 70 kept modules of
+5,000 cells or more, the first pass of ``gate-test`` took under 5 minutes at 11.0 GB,
+the blocks and the top 45 minutes at up to 2.2 GB, and the compile 23 minutes with two
+jobs, beside two layouts. On this netlist the whole run took 25 minutes 28 seconds at a
+peak of 11.6 GB with ``GATE_JOBS=4``, beside a CI run. The
 netlist's longest module names, those of the RAM groups of the rate-recovery store,
 have 153 characters. Verilator hashes such a name and then looks for a file of the
 hashed name, so ``gate-test`` cuts every name of 96 characters or more to 60 and a
-hash of its own before it splits the netlist. The first pass of ``gate-test`` took
-under 5 minutes at 11.0 GB, the blocks and the top 45 minutes at up to 2.2 GB, and
-the compile 23 minutes with two jobs, beside two layouts.
+hash of its own before it splits the netlist.
 
 .. list-table::
    :header-rows: 1
@@ -1648,12 +1651,12 @@ the compile 23 minutes with two jobs, beside two layouts.
    * - ``make gate-reset SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8`` on the
        reduced netlist
      - passes, every control output known in the 16 reset cycles and after them, the
-       ID register read back after 86 cycles, 5 minutes 53 seconds at a peak of 11.5 GB
+       ID register read back after 86 cycles, 3 minutes 24 seconds at a peak of 12.1 GB
    * - ``make gate-test SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8`` on the
        reduced netlist
      - passes, the seven jobs complete in 2,190 cycles as on the RTL, with the same
-       statuses, and every record, payload and coded bit equals the model's. 1 hour
-       13 minutes in all at a peak of 11.0 GB
+       statuses, and every record, payload and coded bit equals the model's. 25 minutes
+       28 seconds in all at a peak of 11.6 GB
 
 The full-size top has no gate-level run. At 11 kB a cell its 2,875,535 cells would
 need about 32 GB in Icarus, more than this machine's 23 GB.

@@ -90,11 +90,11 @@ target names are in the design notes (Measured results).
 | Proofs of host completions, FIFOs, M33 | proof | proved for traces of any length | `make formal-host_cpl`, `formal-fifo`, `formal-m33` |
 | Proofs of fetch, DMA read order, HARQ interlock | proof | bounded, 16, 14 and 12 cycles from reset | `make formal-host_fetch`, `formal-dma_read`, `formal-harq` |
 | Synthesis of each unit, slow corner, before placement | 3.0 ns | met, least slack +114.6 ps (`sfec_dma_read`, the read engine of `sfec_dma`) | `make synth SFEC_TOP=<unit>` |
-| Synthesis of `sfec_top`, 384 lanes | 3.0 ns | met, +473.2 ps, 2,875,535 cells, 1,057 macros | `make synth` |
-| Synthesis of the reduced top | 3.0 ns | met, +473.2 ps, 1,167,141 cells | `make synth SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` |
+| Synthesis of `sfec_top`, 384 lanes | 3.0 ns | met, +473.2 ps, 2,875,535 cells, 1,057 macros, on an earlier tree | `make synth` |
+| Synthesis of the reduced top | 3.0 ns | met, +445.8 ps, 1,172,498 cells, commit a0e96f6 | `make synth SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` |
 | Layout of every piece | every net routed, no router DRC, no negative slack at WC and BC | 37 of 38 pieces clean, `sfec_harq_writer` not, least WC setup slack +15 ps | `make pnr` with the variables of the design notes |
-| Gate-level runs on the reduced top | test `gate` passes, every control output known from X | both pass, 7 jobs in 2,190 cycles as on the RTL, ID read after 86 cycles | `make gate-test`, `make gate-reset` at its sizes |
-| CI on a clean clone, two cores | half an hour (aim) | 39 min 42 s idle on the tree before the rate recovery's beat buffer groups, 180 of 180 targets passed, 1-minute load average 0.18 at the start, 8-core machine; this tree 28 min 49 s, 181 of 181, beside a synthesis on the other six cores | `.ci/run` under `taskset -c 0,1` |
+| Gate-level runs on the reduced top | test `gate` passes, every control output known from X | both pass on the netlist of a0e96f6, 7 jobs in 2,190 cycles as on the RTL, ID read after 86 cycles | `make gate-test`, `make gate-reset` at its sizes |
+| CI on a clean clone, two cores | half an hour (aim) | 39 min 42 s idle on the tree before the rate recovery's beat buffer groups, 180 of 180 targets passed, 1-minute load average 0.18 at the start, 8-core machine; this tree 29 min 26 s, 182 of 182, beside a gate-level run on the other six cores | `.ci/run` under `taskset -c 0,1` |
 
 Every layout runs from the one `syn/config.mk` and `syn/constraint.sdc`, the large
 units in pieces and `sfec_ldcore`, `sfec_ldctl` and `sfec_pscl` at reduced sizes, as
@@ -104,7 +104,7 @@ is the reduced top of the gate-level runs (design notes, Layout pieces).
 
 - `make pnr` is not passed: `sfec_harq_writer` has no clean layout, as detailed routing of the 335 um die its 64 tiles need takes more than 23 GB (design notes, Layout status).
 - `sfec_pscl_llr` is laid out whole at 8 processing elements per path only, as at 16 its 22,837 ports without the lanes need a die that did not route in 21.7 GB (design notes, Layout pieces).
-- Both top-level netlists and the gate-level runs predate the last host fetch changes and four RAM group changes (design notes, Top-level synthesis).
+- The full-size netlist predates the last host fetch changes and five RAM group changes (design notes, Top-level synthesis).
 - The full-size top has no gate-level run, as its netlist needs about 32 GB in Icarus (verification notes, Gate-level tests).
 - The DMA read buffer's half-cycle read address path is the worst path of both tops (design notes, Unit synthesis).
 - Paths between the layout pieces of a unit are timed only in the unit's synthesis (design notes, Layout pieces).
