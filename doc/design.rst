@@ -295,8 +295,8 @@ its storage: six tiles, and flops for the 1-bit group, which is below the wrappe
 limit of 4,096 bits. The beats and the FIFO's ready come
 from registers, so no write-behind stage is needed and the unit keeps its cycle counts
 (325 cycles a block in ``make test-ldrr``). As one plain RAM its write data missed hold
-at the tiles by up to 78.5 ps after the clock tree of the layout of the unit's rest,
-which took 6,453 hold buffers (Layouts).
+at the tiles by up to 78.5 ps after the clock tree of the first layout of the unit's
+rest.
 
 A copy of every block command goes to the HARQ unit when the fetch takes it, and the
 fetch takes a command only when the HARQ unit has room for the copy. Up to eight
@@ -1539,17 +1539,18 @@ units not yet laid out it fails on their missing reports.
 - The repair aims 5 ps over zero on every endpoint (``HOLD_SLACK_MARGIN``), because
   detailed routing then took about 1 ps from four flop-to-flop paths of ``sfec_host``
   that the repair had left at zero. Two pieces lost up to 7.4 ps of that margin at BC
-  and take 10 ps (Layout pieces).
+  and take 10 ps (Layouts).
 - ``SFEC_CORES`` sets the flow's thread count. Detailed routing of ``sfec_host``
-  peaked at 9.7 GB with 4 threads, as with 8.
+  peaked at 9.7 GB with 4 threads, as with 8, and the router's memory follows the die
+  rather than the thread count (Layout status).
 - Port pins may take every track (``PLACE_PINS_ARGS``), because the interface ports of
   ``sfec_host`` outnumber the pin positions at the default spacing of two tracks. A
   piece can set the variable on the command line of ``make pnr``.
 - The clock pin is placed before the port pins, in the middle of the bottom edge, and
   no port pin comes within eight tracks of it (``syn/clock_pin.tcl``). Clock-tree
   synthesis routes the clock on M5 with twice the signal spacing, so a port pin on the
-  next track left a spacing violation in three layouts (Layouts). Layouts started
-  before this rule placed the clock pin with the other pins.
+  next track left a spacing violation in three layouts. Layouts started before this
+  rule placed the clock pin with the other pins.
 
 Layout pieces
 ~~~~~~~~~~~~~
@@ -1570,11 +1571,12 @@ both.
 The cell counts are those of the sub-modules in the hierarchical report of the reduced
 top of the gate-level runs, where every unit is at its layout size. The remainder of a
 unit without its cut sub-modules is the unit's count less theirs. Every layout is
-started as ``make pnr`` with the variables given.
+started as ``make pnr`` with the variables given, and with the flow settings that
+Layouts gives for it.
 
 The RAM groups of the HARQ beat buffers and the accumulation store came after those
-counts. Synthesized alone, the writer now has 30,407 cells, the reader 17,774 (1,225
-more) and the store 21,182, so every piece stays below 40,000 cells.
+counts. Synthesized alone, the whole writer now has 30,407 cells, the reader 17,774
+(1,225 more) and the store 21,182, so every piece stays below 40,000 cells.
 
 .. list-table::
    :header-rows: 1
@@ -1606,19 +1608,24 @@ more) and the store 21,182, so every piece stays below 40,000 cells.
      - 24,405, 19,045, 14,916, 13,714, 38,140
      - ``SFEC_TOP=sfec_ldrr_transpose`` and likewise, ``SFEC_TOP=sfec_ldrr
        SFEC_CUT="sfec_ldrr_transpose sfec_ldrr_store sfec_ldrr_align
-       sfec_ldrr_readout" HOLD_SLACK_MARGIN=10``
+       sfec_ldrr_readout"``
    * - ``sfec_harq``
-     - merge, track and writer, and the unit without these three (front, reader)
-     - 33,279, 21,620, 21,285, 28,562
-     - ``SFEC_TOP=sfec_harq_merge`` and likewise, ``SFEC_TOP=sfec_harq
-       SFEC_CUT="sfec_harq_merge sfec_harq_track sfec_harq_writer"``
+     - merge, track, the writer without its beat buffer, the beat buffer at one eighth
+       of its width (64 bits by 1,024 beats, its two groups of four
+       fakeregfile_128x64 tiles at their real depth), and the unit without the merge,
+       track and writer (front, reader)
+     - 33,279, 21,620, 7,299, 3,373 and 8 tiles, 28,562
+     - ``SFEC_TOP=sfec_harq_merge`` and likewise for the track,
+       ``SFEC_TOP=sfec_harq_writer SFEC_CUT=u_buffer``, ``SFEC_TOP=sfec_ram_fifo
+       SFEC_PARAMETERS="Width 64 Depth 1024 GroupWidth 64 GroupDepth 512 WriteBehind
+       1"``, ``SFEC_TOP=sfec_harq SFEC_CUT="sfec_harq_merge sfec_harq_track
+       sfec_harq_writer"``
    * - ``sfec_ldctl``
      - one engine controller at 32 lanes, and the unit at 32 lanes without the two
        (dispatch)
      - 32,859 and 32,968 for the two engines, 3,719
      - ``SFEC_TOP=sfec_ldctl_engine SFEC_PARAMETERS="Lanes 32"``,
-       ``SFEC_TOP=sfec_ldctl SFEC_LANES=32 SFEC_CUT=sfec_ldctl_engine
-       CORE_UTILIZATION=25``
+       ``SFEC_TOP=sfec_ldctl SFEC_LANES=32 SFEC_CUT=sfec_ldctl_engine``
    * - ``sfec_ldcore``
      - whole at 32 lanes, the smallest, because lanes come in groups of 32
      - 46,359
@@ -1658,41 +1665,43 @@ more) and the store 21,182, so every piece stays below 40,000 cells.
        16 MaxLog2N 8"`` and likewise for ``sfec_pscl_load``,
        ``SFEC_TOP=sfec_pscl_order SFEC_PARAMETERS="Lanes 16"``, ``SFEC_TOP=sfec_pscl
        SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8 SFEC_CUT="sfec_pscl_llr sfec_pscl_paths
-       sfec_pscl_beta sfec_pscl_load sfec_pscl_order" CORE_UTILIZATION=20``
+       sfec_pscl_beta sfec_pscl_load sfec_pscl_order"``
    * - ``sfec_penc``
      - ``sfec_polar_build`` at this unit's sizes, ``sfec_penc_code`` without it, and
        the unit without ``sfec_penc_code`` (job control, result writer)
      - 40,896, 39,373, 4,430
-     - ``SFEC_TOP=sfec_polar_build SFEC_PARAMETERS="MaxLog2N 9 Lanes 16"
-       HOLD_SLACK_MARGIN=10``, ``SFEC_TOP=sfec_penc_code SFEC_CUT=sfec_polar_build``,
+     - ``SFEC_TOP=sfec_polar_build SFEC_PARAMETERS="MaxLog2N 9 Lanes 16"``,
+       ``SFEC_TOP=sfec_penc_code SFEC_CUT=sfec_polar_build``,
        ``SFEC_TOP=sfec_penc SFEC_CUT=sfec_penc_code``
 
 - Four pieces are 2% to 9% over 40,000 cells: the TB table, the two sizes of
   ``sfec_polar_build`` and ``sfec_pfront_recover`` without its table. Each is one
-  module with nothing left to cut, so a smaller piece needs a change to the RTL. The
-  TB table routed whole in 13.5 GB, ``sfec_polar_build`` at the sizes of
-  ``sfec_pfront`` in 16.5 GB and ``sfec_pfront_recover`` without its table in 14.9 GB
-  (Layouts), so the smaller size of ``sfec_polar_build`` is laid out whole as well. The rest of
-  ``sfec_tbcrc`` is 1% over and can give its write buffer (14,289 cells) a piece of
-  its own.
+  module with nothing left to cut, so a smaller piece needs a change to the RTL. Each
+  routed whole (Layouts). The rest of ``sfec_tbcrc`` is 1% over and can give its
+  write buffer (14,289 cells) a piece of its own.
 - ``sfec_ldcore`` at 32 lanes, its smallest size, is 16% over. It routed whole
   (Layouts), so the cut into ``sfec_ldcore_cnu`` (15,385 cells) and the rest (30,974)
   was not needed.
 - ``sfec_ldctl`` at 32 lanes has about 69,550 cells, so its two engine controllers
-  are laid out apart from the dispatch. The dispatch has 4,287 ports on 3,719 cells,
-  more than the pin positions of the die that 40% utilization gives, so its layout
-  sets the flow's ``CORE_UTILIZATION`` to 25.
+  are laid out apart from the dispatch.
+- The beat buffer of ``sfec_harq_writer`` has 16 groups of four tiles, two for each
+  64-bit column. Its piece holds the FIFO's pointers, read rule and bank select at the
+  real depth, and one column of the write-behind register, bypass, three-entry head,
+  write-data gating and read-out, which repeat alike in every column. The fanout of
+  the enables and addresses to the 16 groups of the real buffer is timed only in the
+  unit's synthesis, as are the paths across every cut. The whole writer did not route
+  (Layout status).
 - The ``sfec_pscl`` figures are from each piece's own ``make synth`` with the
   variables above. The rest of the unit with ``sfec_pscl_order`` left in has 43,770
   cells, so the ordering is a piece of its own.
 - ``sfec_pscl_llr`` at 16 processing elements per path without its lanes (18,577
   cells and 23 tiles, most of the cells buffers that copy the memory data and the flop
   stages to the cut instances) has 22,837 ports. The die that their pins need, 307 um
-  wide, took more than 21.7 GB in detailed routing (Layouts), so the module is laid
-  out whole at 8 processing elements per path, its smallest size, where it has 48,889
-  cells, 22% over 40,000, and meets 3.0 ns with +416.9 ps before placement (``make synth
-  SFEC_TOP=sfec_pscl_llr SFEC_PARAMETERS="Lanes 8 MaxLog2N 8"``). Its own logic at 16
-  processing elements per path has no layout.
+  wide, took more than 21.7 GB in detailed routing (Layout status), so the module is
+  laid out whole at 8 processing elements per path, its smallest size, where it has
+  48,889 cells, 22% over 40,000, and meets 3.0 ns with +416.9 ps before placement
+  (``make synth SFEC_TOP=sfec_pscl_llr SFEC_PARAMETERS="Lanes 8 MaxLog2N 8"``). Its
+  own logic at 16 processing elements per path has no layout.
 - Every other piece with parameters or a cut has been read and cut as above (the
   first step of ``make synth``, with the same variables). Apart from those of
   ``sfec_pscl``, no piece has been synthesized alone except as the first step of its
@@ -1759,696 +1768,418 @@ piece's worst slack. Each run took up to five minutes of Yosys with a peak of at
 Layouts
 ~~~~~~~
 
-The layouts so far, from ``make pnr-report`` over their build folders:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Cells after placement
-     - Stage reached
-     - WC setup / hold
-     - BC setup / hold
-     - Router DRC
-     - Time, peak memory
-     - Run
-   * - ``sfec_host``, whole
-     - 30,568 and 9 macros, 4,678 um2
-     - every net routed, clean
-     - +643.8 / +58.9 ps
-     - +928.9 / +0.7 ps
-     - 0
-     - 1 h 28 min, 9.7 GB
-     - ``make pnr SFEC_TOP=sfec_host``
-   * - ``sfec_tbcrc_enc``, whole
-     - 31,809 and 12 macros, 5,202 um2
-     - every net routed, clean
-     - +519.0 / +56.2 ps
-     - +995.2 / +3.5 ps
-     - 0
-     - 1 h 40 min, 10.0 GB
-     - ``make pnr SFEC_TOP=sfec_tbcrc_enc``
-   * - ``sfec_dma_write``, whole (write engine of ``sfec_dma``)
-     - 22,621, 2,593 um2
-     - every net routed, clean
-     - +733.7 / +59.6 ps
-     - +969.4 / +4.0 ps
-     - 0
-     - 1 h 31 min, 7.0 GB
-     - ``make pnr SFEC_TOP=sfec_dma_write``
-   * - ``sfec_penc`` without ``sfec_penc_code`` (job control, result writer)
-     - 5,568, 554 um2
-     - every net routed, clean
-     - +998.8 / +59.3 ps
-     - +1,078.8 / +3.9 ps
-     - 0
-     - 29 min, 2.1 GB
-     - ``make pnr SFEC_TOP=sfec_penc SFEC_CUT=sfec_penc_code``
-   * - ``sfec_ldctl`` at 32 lanes without ``sfec_ldctl_engine`` (dispatch)
-     - 5,950, 746 um2
-     - every net routed, clean
-     - +627.2 / +61.7 ps
-     - +911.6 / +4.8 ps
-     - 0
-     - 44 min, 3.0 GB
-     - ``make pnr SFEC_TOP=sfec_ldctl SFEC_LANES=32 SFEC_CUT=sfec_ldctl_engine
-       CORE_UTILIZATION=25``
-   * - ``sfec_pscl_llr_path`` at 16 lanes and N up to 256 (lanes of one path, eight
-       alike)
-     - 13,625, 1,470 um2
-     - every net routed, clean
-     - +381.7 / +60.1 ps
-     - +1,241.2 / +4.4 ps
-     - 0
-     - 53 min, 4.9 GB
-     - ``make pnr SFEC_TOP=sfec_pscl_llr_path SFEC_PARAMETERS="Lanes 16 MaxLog2N 8"``
-   * - ``sfec_ldctl_engine`` at 32 lanes (one engine controller, two alike)
-     - 34,444, 4,370 um2
-     - every net routed, clean
-     - +889 / +55 ps
-     - +1,021 / +2 ps
-     - 0
-     - 1 h 6 min, 11.5 GB
-     - ``make pnr SFEC_TOP=sfec_ldctl_engine SFEC_PARAMETERS="Lanes 32"``
-   * - ``sfec_ldrr_readout``
-     - 15,939, 1,854 um2
-     - every net routed, clean
-     - +917 / +58 ps
-     - +1,045 / +4 ps
-     - 0
-     - 46 min, 4.9 GB
-     - ``make pnr SFEC_TOP=sfec_ldrr_readout``
-   * - ``sfec_ldrr_align``
-     - 15,729, 1,711 um2
-     - every net routed, clean
-     - +911 / +59 ps
-     - +1,039 / +4 ps
-     - 0
-     - 54 min, 8.1 GB
-     - ``make pnr SFEC_TOP=sfec_ldrr_align``
-   * - ``sfec_dma_read``, whole (read engine of ``sfec_dma``)
-     - 54,442 and 32 macros, 16,173 um2
-     - every net routed, clean
-     - +262 / +59 ps
-     - +510 / +4 ps
-     - 0
-     - 1 h 34 min, 21.7 GB
-     - ``make pnr SFEC_TOP=sfec_dma_read``
-   * - ``sfec_ldrr_transpose``
-     - 26,672, 3,377 um2
-     - every net routed, clean
-     - +1,421 / +59 ps
-     - +1,745 / +4 ps
-     - 0
-     - 1 h 32 min, 8.5 GB
-     - ``make pnr SFEC_TOP=sfec_ldrr_transpose``
-   * - ``sfec_pscl_sort`` (the sorter of ``sfec_pscl``)
-     - 11,974, 1,391 um2
-     - every net routed, clean
-     - +436 / +63 ps
-     - +1,282 / +5 ps
-     - 0
-     - 1 h 4 min, 4.2 GB
-     - ``make pnr SFEC_TOP=sfec_pscl_sort``
-   * - ``sfec_ldenc_load``
-     - 16,033, 1,854 um2
-     - every net routed, clean
-     - +725 / +58 ps
-     - +1,030 / +3 ps
-     - 0
-     - 1 h 15 min, 5.5 GB
-     - ``make pnr SFEC_TOP=sfec_ldenc_load``
-   * - ``sfec_pscl_order`` at 16 lanes
-     - 15,552, 1,885 um2
-     - every net routed, clean
-     - +444 / +58 ps
-     - +1,772 / +3 ps
-     - 0
-     - 45 min, 4.8 GB
-     - ``make pnr SFEC_TOP=sfec_pscl_order SFEC_PARAMETERS="Lanes 16"``
-   * - ``sfec_tbcrc_table`` (TB table of ``sfec_tbcrc``)
-     - 41,326, 5,489 um2
-     - every net routed, clean
-     - +518 / +58 ps
-     - +821 / +3 ps
-     - 0
-     - 1 h 1 min, 13.5 GB
-     - ``make pnr SFEC_TOP=sfec_tbcrc_table``
-   * - ``sfec_harq_track`` (interlock tracker of ``sfec_harq``)
-     - 22,239, 2,903 um2
-     - every net routed, clean
-     - +1,021 / +59 ps
-     - +1,094 / +4 ps
-     - 0
-     - 48 min, 7.7 GB
-     - ``make pnr SFEC_TOP=sfec_harq_track``
-   * - ``sfec_ldcore``, 32 lanes
-     - 51,608 and 30 macros, 14,225 um2
-     - every net routed, clean
-     - +456 / +53 ps
-     - +501 / +1 ps
-     - 0
-     - 1 h 12 min, 19.6 GB
-     - ``make pnr SFEC_TOP=sfec_ldcore SFEC_LANES=32``
-   * - ``sfec_polar_build`` at the sizes of ``sfec_pfront``
-     - 43,297, 5,143 um2
-     - every net routed, clean
-     - +1,051 / +58 ps
-     - +1,781 / +4 ps
-     - 0
-     - 1 h 35 min, 16.5 GB
-     - ``make pnr SFEC_TOP=sfec_polar_build``
-   * - ``sfec_ldcore_shifter``, one bit wide (shifter of ``sfec_ldenc_code``)
-     - 19,067, 2,185 um2
-     - every net routed, clean
-     - +1,277 / +129 ps
-     - +1,700 / +40 ps
-     - 0
-     - 36 min, 6.6 GB
-     - ``make pnr SFEC_TOP=sfec_ldcore_shifter SFEC_PARAMETERS="Width 1"``
-   * - ``sfec_ram_1r1w``, 15 bits by 256 (column table of ``sfec_pfront_recover``)
-     - 24,736, 3,222 um2
-     - every net routed, clean
-     - +1,162 / +70 ps
-     - +1,576 / +8 ps
-     - 0
-     - 52 min, 7.3 GB
-     - ``make pnr SFEC_TOP=sfec_ram_1r1w SFEC_PARAMETERS="Width 15 Depth 256"``
-   * - ``sfec_pfront_recover`` without its column table
-     - 50,577, 6,268 um2
-     - every net routed, clean
-     - +292 / +59 ps
-     - +752 / +3 ps
-     - 0
-     - 1 h 0 min, 14.9 GB
-     - ``make pnr SFEC_TOP=sfec_pfront_recover SFEC_CUT=u_columns``
-   * - ``sfec_pscl_load`` at 16 lanes and N up to 256
-     - 30,348, 4,064 um2
-     - every net routed, clean
-     - +218 / +59 ps
-     - +694 / +4 ps
-     - 0
-     - 49 min, 9.3 GB
-     - ``make pnr SFEC_TOP=sfec_pscl_load SFEC_PARAMETERS="Lanes 16 MaxLog2N 8"``
-   * - ``sfec_ldenc_out``, first layout
-     - 22,551, 3,036 um2
-     - every net routed, 2 router DRC violations
-     - +830 / +59 ps
-     - +1,077 / +2 ps
-     - 2
-     - 47 min, 7.6 GB
-     - ``make pnr SFEC_TOP=sfec_ldenc_out``
-   * - ``sfec_ldenc_out``, second layout, pins two tracks apart
-     - 22,533, 3,032 um2
-     - every net routed, clean
-     - +920 / +58 ps
-     - +1,077 / +2 ps
-     - 0
-     - 52 min, 7.4 GB
-     - ``make pnr SFEC_TOP=sfec_ldenc_out PLACE_PINS_ARGS="-min_distance 2
-       -min_distance_in_tracks"``
-   * - ``sfec_ldrr_store`` (accumulation store of ``sfec_ldrr``)
-     - 30,014 and 48 macros, 16,674 um2
-     - every net routed, clean
-     - +96 / +76 ps
-     - +530 / +12 ps
-     - 0
-     - 1 h 2 min, 17.4 GB
-     - ``make pnr SFEC_TOP=sfec_ldrr_store``
-   * - ``sfec_pscl`` at 16 lanes and N up to 256 without its five pieces (walk,
-       result)
-     - 28,026, 3,521 um2
-     - every net routed, clean
-     - +15 / +61 ps
-     - +621 / +4 ps
-     - 0
-     - 1 h 0 min, 15.2 GB
-     - ``make pnr SFEC_TOP=sfec_pscl SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8
-       SFEC_CUT="sfec_pscl_llr sfec_pscl_paths sfec_pscl_beta sfec_pscl_load
-       sfec_pscl_order" CORE_UTILIZATION=20``
-   * - ``sfec_tbcrc`` without the TB table, first layout, payload store in one plain
-       RAM
-     - 40,922 after synthesis
-     - stopped in clock-tree synthesis: the hold repair reached the flow's buffer
-       limit with −16.1 ps left
-     - not reached
-     - not reached
-     - not reached
-     - 8 min, 1.0 GB
-     - ``make pnr SFEC_TOP=sfec_tbcrc SFEC_CUT=sfec_tbcrc_table``
-   * - ``sfec_pfront`` without the build and the recovery, first layout, polar LLR
-       store in one plain RAM
-     - 30,524 after synthesis
-     - stopped in clock-tree synthesis: the hold repair reached the flow's buffer
-       limit with −156.0 ps left
-     - not reached
-     - not reached
-     - not reached
-     - 12 min, 1.0 GB
-     - ``make pnr SFEC_TOP=sfec_pfront SFEC_CUT="sfec_polar_build
-       sfec_pfront_recover"``
-   * - ``sfec_harq`` without the merge, tracker and writer (front, reader), first
-       layout
-     - 31,609 after synthesis, 3,931 hold buffers
-     - stopped in global routing, 7,766 overflowed edges on M4 to M7, after a hold
-       repair to +5.0 ps
-     - not reached
-     - not reached
-     - not reached
-     - 24 min, 1.1 GB
-     - ``make pnr SFEC_TOP=sfec_harq SFEC_CUT="sfec_harq_merge sfec_harq_track
-       sfec_harq_writer"``
-   * - ``sfec_ldenc`` without the code, output and load (serializer, writer, banks and
-       linear buffers), first layout
-     - 32,338 after synthesis, 5,760 hold buffers
-     - stopped in global routing, 129 overflowed edges on M4 to M7, after a hold
-       repair to +5.0 ps
-     - not reached
-     - not reached
-     - not reached
-     - 24 min, 1.3 GB
-     - ``make pnr SFEC_TOP=sfec_ldenc SFEC_CUT="sfec_ldenc_code sfec_ldenc_out
-       sfec_ldenc_load"``
-   * - ``sfec_ldenc`` without the code, output and load, second layout, at
-       ``CORE_UTILIZATION=30``
-     - 32,338 after synthesis, 7,500 hold buffers
-     - stopped in clock-tree synthesis: the hold repair reached the flow's buffer
-       limit with −69.8 ps left
-     - not reached
-     - not reached
-     - not reached
-     - 9 min, 1.1 GB
-     - ``make pnr SFEC_TOP=sfec_ldenc SFEC_CUT="sfec_ldenc_code sfec_ldenc_out
-       sfec_ldenc_load" CORE_UTILIZATION=30``
-   * - ``sfec_tbcrc`` without the TB table, second layout, payload store in two RAM
-       groups
-     - 49,478 and 8 macros, 8,740 um2
-     - every net routed, clean
-     - +566 / +52 ps
-     - +675 / +1 ps
-     - 0
-     - 47 min, 17.7 GB
-     - ``make pnr SFEC_TOP=sfec_tbcrc SFEC_CUT=sfec_tbcrc_table``
-   * - ``sfec_harq`` without the merge, tracker and writer, second layout, at
-       ``CORE_UTILIZATION=25``
-     - 36,054 and 16 macros, 8,998 um2
-     - every net routed, 1 router DRC violation
-     - +328 / +60 ps
-     - +490 / +4 ps
-     - 1
-     - 40 min, 19.1 GB
-     - ``make pnr SFEC_TOP=sfec_harq SFEC_CUT="sfec_harq_merge sfec_harq_track
-       sfec_harq_writer" CORE_UTILIZATION=25``
-   * - ``sfec_harq`` without the merge, tracker and writer, third layout, pins two
-       tracks apart
-     - 36,619 and 16 macros, 9,144 um2
-     - every net routed, clean
-     - +196 / +60 ps
-     - +545 / +4 ps
-     - 0
-     - 39 min, 20.1 GB
-     - ``make pnr SFEC_TOP=sfec_harq SFEC_CUT="sfec_harq_merge sfec_harq_track
-       sfec_harq_writer" CORE_UTILIZATION=25 PLACE_PINS_ARGS="-min_distance 2
-       -min_distance_in_tracks"``
-   * - ``sfec_pfront`` without the build and the recovery, second layout, polar LLR
-       store in a single-port group
-     - 36,482 and 4 macros, 15,705 um2
-     - every net routed, 2 router DRC violations
-     - +526 / +58 ps
-     - +531 / +0.3 ps
-     - 2
-     - 47 min, 21.2 GB
-     - ``make pnr SFEC_TOP=sfec_pfront SFEC_CUT="sfec_polar_build
-       sfec_pfront_recover"``
-   * - ``sfec_pfront`` without the build and the recovery, third layout, clock pin
-       placed first
-     - 36,078 and 4 macros, 15,672 um2
-     - every net routed, clean
-     - +447 / +56 ps
-     - +479 / +0.3 ps
-     - 0
-     - 41 min, 21.1 GB
-     - ``make pnr SFEC_TOP=sfec_pfront SFEC_CUT="sfec_polar_build
-       sfec_pfront_recover"``
-   * - ``sfec_ldenc`` without the code, output and load, third layout, linear buffers
-       and beat FIFO in RAM groups
-     - 42,534 and 36 macros, 13,319 um2
-     - every net routed, clean
-     - +339 / +60 ps
-     - +400 / +2 ps
-     - 0
-     - 44 min, 18.5 GB
-     - ``make pnr SFEC_TOP=sfec_ldenc SFEC_CUT="sfec_ldenc_code sfec_ldenc_out
-       sfec_ldenc_load"``
-   * - ``sfec_ldenc_code`` without its shifter
-     - 36,418, 4,652 um2
-     - every net routed, clean
-     - +616 / +59 ps
-     - +904 / +3 ps
-     - 0
-     - 41 min, 13.2 GB
-     - ``make pnr SFEC_TOP=sfec_ldenc_code SFEC_CUT=sfec_ldcore_shifter``
-   * - ``sfec_pscl_paths`` at 16 lanes and N up to 256 without its sorter
-     - 37,166, 3,972 um2
-     - every net routed, clean
-     - +120 / +60 ps
-     - +626 / +5 ps
-     - 0
-     - 41 min, 13.1 GB
-     - ``make pnr SFEC_TOP=sfec_pscl_paths SFEC_PARAMETERS="Lanes 16 MaxLog2N 8"
-       SFEC_CUT=sfec_pscl_sort``
-   * - ``sfec_penc_code`` without ``sfec_polar_build``
-     - 40,773, 4,741 um2
-     - every net routed, clean
-     - +143 / +60 ps
-     - +1,020 / +3 ps
-     - 0
-     - 41 min, 13.8 GB
-     - ``make pnr SFEC_TOP=sfec_penc_code SFEC_CUT=sfec_polar_build``
-   * - ``sfec_harq_merge``, first layout
-     - 35,955, 4,384 um2
-     - every net routed, 0 router DRC violations, WC setup missed
-     - −39.1 / +59.5 ps, TNS −1,421.8 ps
-     - +625 / +4 ps
-     - 0
-     - 1 h 10 min, 13.9 GB
-     - ``make pnr SFEC_TOP=sfec_harq_merge``
-   * - ``sfec_harq_writer``, first layout, at ``CORE_UTILIZATION=25``
-     - 30,407 after synthesis and 64 macros
-     - stopped in global routing: 32,977 overflow left after 10 of 30 extra
-       iterations, 36,925 after 5
-     - not reached
-     - not reached
-     - not reached
-     - 37 min
-     - ``make pnr SFEC_TOP=sfec_harq_writer CORE_UTILIZATION=25
-       PLACE_PINS_ARGS="-min_distance 2 -min_distance_in_tracks"``
-   * - ``sfec_pscl_llr`` at 16 lanes and N up to 256 without its lanes, first layout,
-       at ``CORE_UTILIZATION=4``
-     - 18,577 after synthesis and 23 macros
-     - stopped in global routing: 74,909 overflow left after 20 of 30 extra
-       iterations, 79,147 after 5
-     - not reached
-     - not reached
-     - not reached
-     - 51 min
-     - ``make pnr SFEC_TOP=sfec_pscl_llr SFEC_PARAMETERS="Lanes 16 MaxLog2N 8"
-       SFEC_CUT=sfec_pscl_llr_path CORE_UTILIZATION=4``
-   * - ``sfec_harq_writer``, second layout, at ``CORE_UTILIZATION=20`` with macro
-       halos of 10 by 2 um
-     - 30,407 after synthesis and 64 macros
-     - global routing without overflow after 10 extra iterations; detailed routing
-       killed for memory at 23.2 GB in its first pass, not counted
-     - not reached
-     - not reached
-     - not reached
-     - 20 min to global routing
-     - ``make pnr SFEC_TOP=sfec_harq_writer CORE_UTILIZATION=20 MACRO_PLACE_HALO="10 2"
-       PLACE_PINS_ARGS="-min_distance 2 -min_distance_in_tracks"``
-   * - ``sfec_pscl_llr`` without its lanes, second layout, tiles fenced in the middle of
-       the die and cells spread
-     - 18,577 after synthesis and 23 macros
-     - global routing without overflow after 2 extra iterations; detailed routing not
-       run (a start beside another router was stopped for memory)
-     - not reached
-     - not reached
-     - not reached
-     - 7 min to global routing
-     - ``make pnr SFEC_TOP=sfec_pscl_llr SFEC_PARAMETERS="Lanes 16 MaxLog2N 8"
-       SFEC_CUT=sfec_pscl_llr_path CORE_UTILIZATION=4 MACRO_PLACE_HALO="12 12"
-       RTLMP_FENCE_LX=60 RTLMP_FENCE_LY=60 RTLMP_FENCE_UX=245 RTLMP_FENCE_UY=245
-       PLACE_DENSITY=0.1``
-   * - ``sfec_ldrr`` without its four pieces, first layout, LLR beat buffer in one plain
-       RAM
-     - 48,499 and 7 macros, 8,129 um2
-     - every net routed, 0 router DRC violations, BC hold missed
-     - +651 / +58 ps
-     - +880 / −1.7 ps, TNS −8 ps (flop to flop, clock skew)
-     - 0
-     - 50 min, 16.8 GB
-     - ``make pnr SFEC_TOP=sfec_ldrr SFEC_CUT="sfec_ldrr_transpose sfec_ldrr_store
-       sfec_ldrr_align sfec_ldrr_readout"``
-   * - ``sfec_ldrr`` without its four pieces, second layout, hold repaired to 20 ps
-     - 38,140 after synthesis
-     - stopped in clock-tree synthesis: the hold repair reached the flow's buffer
-       limit (8,361 buffers) with −61.8 ps left at the beat buffer's tiles
-     - not reached
-     - not reached
-     - not reached
-     - 8 min
-     - the same with ``HOLD_SLACK_MARGIN=20``
-   * - ``sfec_polar_build`` at the sizes of ``sfec_penc``, first layout
-     - 40,861, 4,770 um2
-     - every net routed, 0 router DRC violations, BC hold missed
-     - +514 / +46 ps
-     - +1,769 / −0.9 ps, TNS −0.9 ps
-     - 0
-     - 1 h 27 min, 17.5 GB
-     - ``make pnr SFEC_TOP=sfec_polar_build SFEC_PARAMETERS="MaxLog2N 9 Lanes 16"``
-   * - ``sfec_harq_merge``, second layout, setup repaired to 150 ps
-     - 36,259, 4,427 um2
-     - every net routed, clean
-     - +48 / +60 ps
-     - +658 / +4 ps
-     - 0
-     - 1 h 24 min, 13.6 GB
-     - ``make pnr SFEC_TOP=sfec_harq_merge SETUP_SLACK_MARGIN=150``
-   * - ``sfec_pscl_beta`` at 16 lanes and N up to 256
-     - 36,219, 4,035 um2
-     - every net routed, clean
-     - +752 / +59 ps
-     - +1,469 / +4 ps
-     - 0
-     - 37 min, 13.0 GB
-     - ``make pnr SFEC_TOP=sfec_pscl_beta SFEC_PARAMETERS="Lanes 16 MaxLog2N 8"``
-   * - ``sfec_ldrr`` without its four pieces, third layout, LLR beat buffer in groups
-     - 47,633 and 6 macros, 7,985 um2
-     - every net routed, 0 router DRC violations, BC hold missed
-     - +622 / +55 ps
-     - +604 / −2.4 ps, TNS −4.6 ps (flop to flop, clock skew)
-     - 0
-     - 39 min, 17.3 GB
-     - ``make pnr SFEC_TOP=sfec_ldrr SFEC_CUT="sfec_ldrr_transpose sfec_ldrr_store
-       sfec_ldrr_align sfec_ldrr_readout"``
-   * - ``sfec_polar_build`` at the sizes of ``sfec_penc``, second layout, hold repaired
-       to 10 ps
-     - 40,973, 4,779 um2
-     - every net routed, clean
-     - +508 / +60 ps
-     - +1,772 / +7 ps
-     - 0
-     - 1 h 25 min, 23.8 GB
-     - ``make pnr SFEC_TOP=sfec_polar_build SFEC_PARAMETERS="MaxLog2N 9 Lanes 16"
-       HOLD_SLACK_MARGIN=10``
-   * - ``sfec_harq_writer``, third layout, as the second with four router threads
-     - 30,407 after synthesis and 64 macros
-     - global routing without overflow; detailed routing killed for memory at 22.9 GB
-       in its first pass
-     - not reached
-     - not reached
-     - not reached
-     - 20 min to global routing
-     - as the second, with ``SFEC_CORES=4`` for detailed routing
-   * - ``sfec_pscl_llr`` without its lanes, second layout run on, six router threads
-     - 18,577 after synthesis and 23 macros
-     - detailed routing killed for memory at 21.7 GB in its first pass
-     - not reached
-     - not reached
-     - not reached
-     - 7 min to global routing
-     - as the second, with ``SFEC_CORES=6`` for detailed routing
-   * - ``sfec_ldrr`` without its four pieces, fourth layout, hold repaired to 10 ps
-     - 48,262 and 6 macros, 8,031 um2
-     - every net routed, clean
-     - +626 / +67 ps
-     - +599 / +7 ps
-     - 0
-     - 40 min, 17.3 GB
-     - the same with ``HOLD_SLACK_MARGIN=10``
-   * - ``sfec_pscl_llr`` whole at 8 lanes and N up to 256
-     - 54,194 and 10 macros, 7,482 um2
-     - every net routed, clean
-     - +134 / +60 ps
-     - +1,135 / +4 ps
-     - 0
-     - 1 h 2 min, 19.7 GB
-     - ``make pnr SFEC_TOP=sfec_pscl_llr SFEC_PARAMETERS="Lanes 8 MaxLog2N 8"``
-
-The clean layouts ran from ``syn/config.mk`` and ``syn/constraint.sdc`` of the current
-tree, ``sfec_host``, ``sfec_tbcrc_enc`` and ``sfec_ldctl_engine`` with
-``SFEC_CORES=4``, and the others with two to four threads beside another layout or a
-gate-level build (``sfec_ldenc_load`` and ``sfec_pscl_order`` side by side, three
-threads each). The first layout of ``sfec_ldrr_store``, with three threads beside two
-layouts and a gate-level build, was stopped for memory at 11.8 GB in detailed routing;
-its second, with ``SFEC_CORES=2``, was lost when the machine stopped in detailed
-routing at 13.8 GB, and its third ran alone (below). Their RTL is that of the current tree, with two differences that
-leave the logic unchanged. The DMA arbiter inside ``sfec_dma_write`` has since been
-rewritten to the same grant function, checked over every request pattern, and the
-FIFO wrapper inside ``sfec_tbcrc_enc`` has gained parameters whose defaults build
-the same FIFO.
-
-``sfec_ldcore`` at 32 lanes ran whole with ``SFEC_CORES=4``, alone on the machine. After
-the clock tree 2,505 endpoints missed hold, worst −42.6 ps, and the repair cleared them
-with 2,646 buffers. Detailed routing took 51 minutes and its peak of 19.6 GB, so this
-piece, like the read engine, must run alone. The cut into ``sfec_ldcore_cnu`` and the
-rest was not needed. The TB table ran next with ``SFEC_CORES=4``, from its third
-minute beside the layout of ``sfec_harq_track`` with three threads. Its hold repair
-inserted 2,193 buffers, and detailed routing took 44 minutes. The tracker's hold
-repair inserted 666 buffers, and its detailed routing took 35 minutes, 25 of them
-beside that of the TB table, the two peaking together at about 20 GB.
-
-``sfec_polar_build`` ran with ``SFEC_CORES=5``. Detailed routing left 31,951
-violations after its first pass, against 9,390 for the TB table, and took 1 hour
-8 minutes at a peak of 16.5 GB. The shifter and ``sfec_ldenc_out`` ran beside it with
-three threads each until memory ran short in detailed routing, were stopped there and
-restarted at that step after the build's layout had ended, beside the column table
-with two threads. The times in the table leave out the stopped steps.
-``sfec_pfront_recover`` without its column table was stopped in the same way in its
-first detailed routing and ran again from that step with ``SFEC_CORES=6``. Its time
-includes 7 minutes in which the router was held to leave memory for the column
-table. Detailed routing peaked at 14.9 GB. The second layout of ``sfec_ldenc_out`` and
-that of ``sfec_pscl_load`` ran with three threads each and were held for 2 minutes at
-the start of detailed routing until that of the recovery had ended. Their times
-include the hold.
-
-The first layout of ``sfec_ldenc_out`` meets timing at both corners, but two
-metal-spacing violations on M5 remain at the bottom die edge, between the clock pin
-and the port pins on the tracks either side of it. Clock-tree synthesis routes the
-clock with a non-default rule of 48 nm spacing on M5, twice that of a signal, and the
-pin placement lets pins take every track (Flow settings). This piece has only 1,034
-ports on an 87 um die, so its second layout kept the pins two tracks apart
-(``PLACE_PINS_ARGS="-min_distance 2 -min_distance_in_tracks"``) from the pin placement
-on, and is clean. A piece laid out later whose clock pin lands between two neighbours
-can take the same setting where its ports fit.
-
-The first layout of ``sfec_dma_read``, with its read buffer in one plain RAM, stopped
-in clock-tree synthesis. After the clock tree, 8,040 endpoints missed hold, with a
-worst of −184.2 ps, all at the write-data pins of the 32 ``fakeregfile_128x64`` tiles,
-whose write data fanned out from one set of flops. The hold repair inserted 9,255
-buffers and then reached the flow's buffer limit with −24.0 ps left against the 80 ps
-macro margin.
-
-The read buffer is now built of groups with their inputs registered on the falling
-edge beside the tiles (Group RAMs under ``sfec_ldcore``). In the second layout the
-hold repair after the clock tree found 6,219 endpoints, with a worst of −107.5 ps,
-the worst at the flops that capture the R channel from the input ports, and repaired
-all of them with 6,713 buffers to +5.0 ps. Detailed routing took 1 hour 4 minutes
-and 21.7 GB, so a piece of this size must run alone on the machine. A first run of
-it beside another layout of 8.1 GB was stopped for memory, and the flow was restarted
-at detailed routing. The HARQ beat buffers and the
-accumulation store of rate recovery have also been built of groups since.
-
-``sfec_ldrr_store``, whose 48 tiles are all in groups, ran alone with
-``SFEC_CORES=6``. Detailed routing took 36 minutes at a peak of 17.0 GB, so this
-piece, too, runs alone.
-
-The first layouts of the rest of ``sfec_tbcrc`` and of the rest of ``sfec_pfront``
-stopped in clock-tree synthesis as the first layout of the read engine did. In the
-first, 5,354 endpoints missed hold after the clock tree, the worst −102.9 ps at the
-write-data pins of the payload store's eight tiles, and 8,575 buffers left −16.1 ps.
-In the second, 4,202 endpoints missed, the worst −362.2 ps at the write-data pins of
-the polar LLR store's four fakeram7 tiles, and 6,474 buffers left −156.0 ps. The
-payload store is now an ``sfec_ram_1r1w_grouped`` of two groups and the polar LLR
-store an ``sfec_ram_1p_group`` (RAMs). Two earlier runs with the groups were stopped
-for memory in detailed routing and are not counted.
-
-The second layouts of both ran to the end. In the rest of ``sfec_tbcrc`` the hold
-repair after the clock tree cleared 4,794 endpoints with 5,456 buffers, and the
-layout is clean. The rest of ``sfec_pfront`` (3,450 endpoints repaired) met timing at
-both corners, but two metal-spacing violations on M5 were left at the bottom die edge,
-between the clock pin and the port pins on the tracks either side of it, as in the
-first layout of ``sfec_ldenc_out``. Its third layout placed the clock pin first with
-the port pins kept eight tracks away (Flow settings) and is clean. Its BC hold slack,
-+0.3 ps, is the least of any clean layout.
-
-The first layout of the rest of ``sfec_harq`` (front and reader, the reader's 16
-tiles in eight groups) stopped in global routing with 7,766 overflowed edges, the
-largest on M5 and M6, at 21% average use of the routing resources. Its second layout,
-at ``CORE_UTILIZATION=25``, routed globally without overflow and met timing, with one
-metal-spacing violation left on M5 between the clock pin and a port pin. The third
-kept its port pins two tracks apart (5,979 ports on a 187 um die) and is clean. It
-started from the synthesis and floorplan of the second, which its time leaves out.
-
-The first layout of the rest of ``sfec_ldenc`` stopped in global routing with 129
-overflowed edges, after a hold repair whose worst endpoint before repair, −158.6 ps,
-was a write-data pin of the linear buffer's tiles; the codeword banks, still a plain
-``sfec_ram_1p``, were repaired with the rest. Its second layout, at
-``CORE_UTILIZATION=30``, stopped in clock-tree synthesis. After the clock tree 4,392
-endpoints missed hold, the worst −171.2 ps at the write data of a linear buffer, and
-the repair reached the flow's limit of 7,500 buffers with −69.8 ps left at the
-writer's beat FIFO. The linear buffers and the beat FIFO are now RAM groups (RAMs).
-Its third layout, with them and at the default utilization, is clean: the hold repair
-after the clock tree took 2,978 buffers for 2,962 endpoints, and global routing ended
-without overflow.
-
-``sfec_harq_merge`` routed in detailed routing for 1 hour 16 minutes with four threads,
-its peak 12.2 GB, from 16,057 violations after the first pass to 3,503, 3,006 and 102
-after the next three, and was stopped in the fifth pass with 81 left to leave its
-memory to two other layouts. It is not counted as an attempt. A later run reached
-global routing without overflow after a hold repair of 1,570 endpoints, and was
-stopped there for time. ``sfec_harq_writer`` was stopped in global routing at the
-same time as the first run of the merge, after about an hour in its passes to remove
-overflow, since it could not have finished in the time left.
-
-These layouts ran each router alone on the machine, with eight threads, and one or
-two other layouts in their earlier stages beside it with two threads each. The times
-leave out the waits for the router.
-
-``sfec_pscl`` without its five pieces has 11,126 ports, more than the 8,196 pin
-positions at 40% utilization, so its layout sets ``CORE_UTILIZATION`` to 20. It ran
-with four threads and was held for 1 hour 38 minutes at the start of detailed
-routing, which is left out of its time. Detailed routing took 37 minutes at a peak of
-14.8 GB. Its worst setup slack at WC, +15 ps, is the least of any clean layout; its
-path was not read.
-The third layout of the rest of ``sfec_ldrr``, the first with its beat buffer in
-groups, missed BC hold by 2.4 ps on a flop-to-flop path through clock skew, as the
-first missed by 1.7 ps. Its fourth repaired hold to 10 ps (``HOLD_SLACK_MARGIN=10``,
-5,211 buffers for 4,851 endpoints after the clock tree) and is clean. It started from
-the synthesis of the third, which its time leaves out. The second layout of
-``sfec_polar_build`` at the encoder's sizes took the same margin after the first had
-missed BC hold by 0.9 ps, and is clean. Its detailed routing peaked at 23.8 GB, alone
-on the machine.
-
-``sfec_pscl_llr`` without its lanes has 22,837 ports and needs about 1,100 um of die
-edge, the edge that about 4.5% utilization gives. Its first layout stopped in global
-routing with its tiles packed in a corner. The second, with the tiles fenced in the
-middle of the die and the cells spread, routed globally without overflow, and its
-detailed routing was killed for memory at 21.7 GB in the first pass with six threads.
-``sfec_harq_writer`` has 64 tiles, and its global routing ended without overflow at
-20% utilization, on a 335 um die, where 25% had overflowed. Its detailed routing was
-killed at 23.2 GB with eight threads and at 22.9 GB with four. At 10% of the first
-pass the writer's router held 17.4 GB with eight threads and 16.5 GB with four, so
-the memory follows the die rather than the thread count. These two dies hold 8.4 and
-9.1 million V1 shapes of the power grid, against 1.0 to 1.2 million on the dies of
-about 100 um that routed in 13 to 14 GB. ``sfec_pscl_llr`` whole at 8 lanes has 10
-tiles on a 135 um die, and its detailed routing took 37 minutes at 19.7 GB.
-
-Layout status
-~~~~~~~~~~~~~
-
-Of the 38 pieces under Layout pieces, 37 have a clean layout (Layouts).
-``sfec_harq_writer`` has none after two attempts, so ``make pnr`` is not passed. The
-16-lane ``sfec_pscl_llr`` without its lanes, which the whole module at 8 lanes
-replaced, is listed with it. The layouts of this tree ran with eight router threads,
-one router at a time, except where the table says otherwise.
+The table gives the final layout of each piece, from ``make pnr-report`` over its
+build folder. Every clean layout has every net routed. The last column gives any flow
+setting that the layout needed beyond ``syn/config.mk``, with its reason.
 
 .. list-table::
    :header-rows: 1
 
    * - Piece
-     - Variables of ``make pnr``
-     - Stage reached
+     - Run
+     - Cells after placement
+     - WC setup / hold
+     - BC setup / hold
+     - Router DRC
+     - Time, peak memory
+     - Setting beyond ``syn/config.mk``
+   * - ``sfec_host``, whole
+     - ``make pnr SFEC_TOP=sfec_host``
+     - 30,568 and 9 macros, 4,678 um2
+     - +643.8 / +58.9 ps
+     - +928.9 / +0.7 ps
+     - 0
+     - 1 h 28 min, 9.7 GB
+     - none
+   * - ``sfec_tbcrc_enc``, whole
+     - ``make pnr SFEC_TOP=sfec_tbcrc_enc``
+     - 31,809 and 12 macros, 5,202 um2
+     - +519.0 / +56.2 ps
+     - +995.2 / +3.5 ps
+     - 0
+     - 1 h 40 min, 10.0 GB
+     - none
+   * - ``sfec_dma_read`` (read engine of ``sfec_dma``)
+     - ``make pnr SFEC_TOP=sfec_dma_read``
+     - 54,442 and 32 macros, 16,173 um2
+     - +262 / +59 ps
+     - +510 / +4 ps
+     - 0
+     - 1 h 34 min, 21.7 GB
+     - none
+   * - ``sfec_dma_write`` (write engine of ``sfec_dma``)
+     - ``make pnr SFEC_TOP=sfec_dma_write``
+     - 22,621, 2,593 um2
+     - +733.7 / +59.6 ps
+     - +969.4 / +4.0 ps
+     - 0
+     - 1 h 31 min, 7.0 GB
+     - none
+   * - ``sfec_tbcrc_table`` (TB table of ``sfec_tbcrc``)
+     - ``make pnr SFEC_TOP=sfec_tbcrc_table``
+     - 41,326, 5,489 um2
+     - +518 / +58 ps
+     - +821 / +3 ps
+     - 0
+     - 1 h 1 min, 13.5 GB
+     - none
+   * - ``sfec_tbcrc`` without the TB table, payload store in two RAM groups
+     - ``make pnr SFEC_TOP=sfec_tbcrc SFEC_CUT=sfec_tbcrc_table``
+     - 49,478 and 8 macros, 8,740 um2
+     - +566 / +52 ps
+     - +675 / +1 ps
+     - 0
+     - 47 min, 17.7 GB
+     - none
+   * - ``sfec_ldrr_transpose``
+     - ``make pnr SFEC_TOP=sfec_ldrr_transpose``
+     - 26,672, 3,377 um2
+     - +1,421 / +59 ps
+     - +1,745 / +4 ps
+     - 0
+     - 1 h 32 min, 8.5 GB
+     - none
+   * - ``sfec_ldrr_store`` (accumulation store of ``sfec_ldrr``)
+     - ``make pnr SFEC_TOP=sfec_ldrr_store``
+     - 30,014 and 48 macros, 16,674 um2
+     - +96 / +76 ps
+     - +530 / +12 ps
+     - 0
+     - 1 h 2 min, 17.4 GB
+     - none
+   * - ``sfec_ldrr_align``
+     - ``make pnr SFEC_TOP=sfec_ldrr_align``
+     - 15,729, 1,711 um2
+     - +911 / +59 ps
+     - +1,039 / +4 ps
+     - 0
+     - 54 min, 8.1 GB
+     - none
+   * - ``sfec_ldrr_readout``
+     - ``make pnr SFEC_TOP=sfec_ldrr_readout``
+     - 15,939, 1,854 um2
+     - +917 / +58 ps
+     - +1,045 / +4 ps
+     - 0
+     - 46 min, 4.9 GB
+     - none
+   * - ``sfec_ldrr`` without its four pieces (fetch, set-up, walk, accumulation,
+       queues, half control), LLR beat buffer in groups
+     - ``make pnr SFEC_TOP=sfec_ldrr SFEC_CUT="sfec_ldrr_transpose sfec_ldrr_store
+       sfec_ldrr_align sfec_ldrr_readout" HOLD_SLACK_MARGIN=10``
+     - 48,262 and 6 macros, 8,031 um2
+     - +626 / +67 ps
+     - +599 / +7 ps
+     - 0
+     - 40 min, 17.3 GB
+     - ``HOLD_SLACK_MARGIN=10``, because earlier layouts missed BC hold by 1.7 ps and
+       2.4 ps on a flop-to-flop path through clock skew
+   * - ``sfec_harq_merge``
+     - ``make pnr SFEC_TOP=sfec_harq_merge SETUP_SLACK_MARGIN=150``
+     - 36,259, 4,427 um2
+     - +48 / +60 ps
+     - +658 / +4 ps
+     - 0
+     - 1 h 24 min, 13.6 GB
+     - ``SETUP_SLACK_MARGIN=150``, because the first layout missed WC setup by 39.1 ps
+   * - ``sfec_harq_track`` (interlock tracker of ``sfec_harq``)
+     - ``make pnr SFEC_TOP=sfec_harq_track``
+     - 22,239, 2,903 um2
+     - +1,021 / +59 ps
+     - +1,094 / +4 ps
+     - 0
+     - 48 min, 7.7 GB
+     - none
+   * - ``sfec_harq_writer`` without its beat buffer
+     - ``make pnr SFEC_TOP=sfec_harq_writer SFEC_CUT=u_buffer``
+     - 7,466, 947 um2
+     - +580 / +60 ps
+     - +898 / +4 ps
+     - 0
+     - 17 min, 4.0 GB
+     - none
+   * - beat buffer of ``sfec_harq_writer`` at one eighth of its width, 64 bits by
+       1,024 beats
+     - ``make pnr SFEC_TOP=sfec_ram_fifo SFEC_PARAMETERS="Width 64 Depth 1024
+       GroupWidth 64 GroupDepth 512 WriteBehind 1"``
+     - 5,043 and 8 macros, 2,784 um2
+     - +525 / +56 ps
+     - +537 / +2 ps
+     - 0
+     - 16 min, 3.6 GB
+     - none
+   * - ``sfec_harq`` without the merge, track and writer (front, reader)
+     - ``make pnr SFEC_TOP=sfec_harq SFEC_CUT="sfec_harq_merge sfec_harq_track
+       sfec_harq_writer" CORE_UTILIZATION=25 PLACE_PINS_ARGS="-min_distance 2
+       -min_distance_in_tracks"``
+     - 36,619 and 16 macros, 9,144 um2
+     - +196 / +60 ps
+     - +545 / +4 ps
+     - 0
+     - 39 min, 20.1 GB
+     - ``CORE_UTILIZATION=25``, because 40% overflowed in global routing, and pins two
+       tracks apart, because of a M5 spacing violation between the clock pin and a
+       neighbouring port pin
+   * - ``sfec_ldctl_engine`` at 32 lanes (one engine controller, two alike)
+     - ``make pnr SFEC_TOP=sfec_ldctl_engine SFEC_PARAMETERS="Lanes 32"``
+     - 34,444, 4,370 um2
+     - +889 / +55 ps
+     - +1,021 / +2 ps
+     - 0
+     - 1 h 6 min, 11.5 GB
+     - none
+   * - ``sfec_ldctl`` at 32 lanes without ``sfec_ldctl_engine`` (dispatch)
+     - ``make pnr SFEC_TOP=sfec_ldctl SFEC_LANES=32 SFEC_CUT=sfec_ldctl_engine
+       CORE_UTILIZATION=25``
+     - 5,950, 746 um2
+     - +627.2 / +61.7 ps
+     - +911.6 / +4.8 ps
+     - 0
+     - 44 min, 3.0 GB
+     - ``CORE_UTILIZATION=25``, because its 4,287 ports outnumber the pin positions at
+       40%
+   * - ``sfec_ldcore``, 32 lanes
+     - ``make pnr SFEC_TOP=sfec_ldcore SFEC_LANES=32``
+     - 51,608 and 30 macros, 14,225 um2
+     - +456 / +53 ps
+     - +501 / +1 ps
+     - 0
+     - 1 h 12 min, 19.6 GB
+     - none
+   * - ``sfec_ldenc_code`` without its shifter
+     - ``make pnr SFEC_TOP=sfec_ldenc_code SFEC_CUT=sfec_ldcore_shifter``
+     - 36,418, 4,652 um2
+     - +616 / +59 ps
+     - +904 / +3 ps
+     - 0
+     - 41 min, 13.2 GB
+     - none
+   * - ``sfec_ldcore_shifter``, one bit wide (shifter of ``sfec_ldenc_code``)
+     - ``make pnr SFEC_TOP=sfec_ldcore_shifter SFEC_PARAMETERS="Width 1"``
+     - 19,067, 2,185 um2
+     - +1,277 / +129 ps
+     - +1,700 / +40 ps
+     - 0
+     - 36 min, 6.6 GB
+     - none
+   * - ``sfec_ldenc_out``
+     - ``make pnr SFEC_TOP=sfec_ldenc_out PLACE_PINS_ARGS="-min_distance 2
+       -min_distance_in_tracks"``
+     - 22,533, 3,032 um2
+     - +920 / +58 ps
+     - +1,077 / +2 ps
+     - 0
+     - 52 min, 7.4 GB
+     - pins two tracks apart, because the first layout left a M5 spacing violation
+       between the clock pin and each neighbouring port pin
+   * - ``sfec_ldenc_load``
+     - ``make pnr SFEC_TOP=sfec_ldenc_load``
+     - 16,033, 1,854 um2
+     - +725 / +58 ps
+     - +1,030 / +3 ps
+     - 0
+     - 1 h 15 min, 5.5 GB
+     - none
+   * - ``sfec_ldenc`` without the code, output and load (serializer, writer, banks and
+       linear buffers), linear buffers and beat FIFO in RAM groups
+     - ``make pnr SFEC_TOP=sfec_ldenc SFEC_CUT="sfec_ldenc_code sfec_ldenc_out
+       sfec_ldenc_load"``
+     - 42,534 and 36 macros, 13,319 um2
+     - +339 / +60 ps
+     - +400 / +2 ps
+     - 0
+     - 44 min, 18.5 GB
+     - none
+   * - ``sfec_polar_build`` at the sizes of ``sfec_pfront``
+     - ``make pnr SFEC_TOP=sfec_polar_build``
+     - 43,297, 5,143 um2
+     - +1,051 / +58 ps
+     - +1,781 / +4 ps
+     - 0
+     - 1 h 35 min, 16.5 GB
+     - none
+   * - ``sfec_pfront_recover`` without its column table
+     - ``make pnr SFEC_TOP=sfec_pfront_recover SFEC_CUT=u_columns``
+     - 50,577, 6,268 um2
+     - +292 / +59 ps
+     - +752 / +3 ps
+     - 0
+     - 1 h 0 min, 14.9 GB
+     - none
+   * - ``sfec_ram_1r1w``, 15 bits by 256 (column table of ``sfec_pfront_recover``)
+     - ``make pnr SFEC_TOP=sfec_ram_1r1w SFEC_PARAMETERS="Width 15 Depth 256"``
+     - 24,736, 3,222 um2
+     - +1,162 / +70 ps
+     - +1,576 / +8 ps
+     - 0
+     - 52 min, 7.3 GB
+     - none
+   * - ``sfec_pfront`` without the build and the recovery (fetch, output, queues, job
+       control), polar LLR store in a single-port group
+     - ``make pnr SFEC_TOP=sfec_pfront SFEC_CUT="sfec_polar_build
+       sfec_pfront_recover"``
+     - 36,078 and 4 macros, 15,672 um2
+     - +447 / +56 ps
+     - +479 / +0.3 ps
+     - 0
+     - 41 min, 21.1 GB
+     - none
+   * - ``sfec_pscl_llr_path`` at 16 lanes and N up to 256 (lanes of one path, eight
+       alike)
+     - ``make pnr SFEC_TOP=sfec_pscl_llr_path SFEC_PARAMETERS="Lanes 16 MaxLog2N 8"``
+     - 13,625, 1,470 um2
+     - +381.7 / +60.1 ps
+     - +1,241.2 / +4.4 ps
+     - 0
+     - 53 min, 4.9 GB
+     - none
+   * - ``sfec_pscl_llr`` whole at 8 lanes and N up to 256
+     - ``make pnr SFEC_TOP=sfec_pscl_llr SFEC_PARAMETERS="Lanes 8 MaxLog2N 8"``
+     - 54,194 and 10 macros, 7,482 um2
+     - +134 / +60 ps
+     - +1,135 / +4 ps
+     - 0
+     - 1 h 2 min, 19.7 GB
+     - none
+   * - ``sfec_pscl_paths`` at 16 lanes and N up to 256 without its sorter
+     - ``make pnr SFEC_TOP=sfec_pscl_paths SFEC_PARAMETERS="Lanes 16 MaxLog2N 8"
+       SFEC_CUT=sfec_pscl_sort``
+     - 37,166, 3,972 um2
+     - +120 / +60 ps
+     - +626 / +5 ps
+     - 0
+     - 41 min, 13.1 GB
+     - none
+   * - ``sfec_pscl_sort`` (the sorter of ``sfec_pscl``)
+     - ``make pnr SFEC_TOP=sfec_pscl_sort``
+     - 11,974, 1,391 um2
+     - +436 / +63 ps
+     - +1,282 / +5 ps
+     - 0
+     - 1 h 4 min, 4.2 GB
+     - none
+   * - ``sfec_pscl_beta`` at 16 lanes and N up to 256
+     - ``make pnr SFEC_TOP=sfec_pscl_beta SFEC_PARAMETERS="Lanes 16 MaxLog2N 8"``
+     - 36,219, 4,035 um2
+     - +752 / +59 ps
+     - +1,469 / +4 ps
+     - 0
+     - 37 min, 13.0 GB
+     - none
+   * - ``sfec_pscl_load`` at 16 lanes and N up to 256
+     - ``make pnr SFEC_TOP=sfec_pscl_load SFEC_PARAMETERS="Lanes 16 MaxLog2N 8"``
+     - 30,348, 4,064 um2
+     - +218 / +59 ps
+     - +694 / +4 ps
+     - 0
+     - 49 min, 9.3 GB
+     - none
+   * - ``sfec_pscl_order`` at 16 lanes
+     - ``make pnr SFEC_TOP=sfec_pscl_order SFEC_PARAMETERS="Lanes 16"``
+     - 15,552, 1,885 um2
+     - +444 / +58 ps
+     - +1,772 / +3 ps
+     - 0
+     - 45 min, 4.8 GB
+     - none
+   * - ``sfec_pscl`` at 16 lanes and N up to 256 without its five pieces (walk,
+       result)
+     - ``make pnr SFEC_TOP=sfec_pscl SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8
+       SFEC_CUT="sfec_pscl_llr sfec_pscl_paths sfec_pscl_beta sfec_pscl_load
+       sfec_pscl_order" CORE_UTILIZATION=20``
+     - 28,026, 3,521 um2
+     - +15 / +61 ps
+     - +621 / +4 ps
+     - 0
+     - 1 h 0 min, 15.2 GB
+     - ``CORE_UTILIZATION=20``, because its 11,126 ports outnumber the 8,196 pin
+       positions at 40%
+   * - ``sfec_polar_build`` at the sizes of ``sfec_penc``
+     - ``make pnr SFEC_TOP=sfec_polar_build SFEC_PARAMETERS="MaxLog2N 9 Lanes 16"
+       HOLD_SLACK_MARGIN=10``
+     - 40,973, 4,779 um2
+     - +508 / +60 ps
+     - +1,772 / +7 ps
+     - 0
+     - 1 h 25 min, 23.8 GB
+     - ``HOLD_SLACK_MARGIN=10``, because the first layout missed BC hold by 0.9 ps
+   * - ``sfec_penc_code`` without ``sfec_polar_build``
+     - ``make pnr SFEC_TOP=sfec_penc_code SFEC_CUT=sfec_polar_build``
+     - 40,773, 4,741 um2
+     - +143 / +60 ps
+     - +1,020 / +3 ps
+     - 0
+     - 41 min, 13.8 GB
+     - none
+   * - ``sfec_penc`` without ``sfec_penc_code`` (job control, result writer)
+     - ``make pnr SFEC_TOP=sfec_penc SFEC_CUT=sfec_penc_code``
+     - 5,568, 554 um2
+     - +998.8 / +59.3 ps
+     - +1,078.8 / +3.9 ps
+     - 0
+     - 29 min, 2.1 GB
+     - none
+
+The clean layouts ran from ``syn/config.mk`` and ``syn/constraint.sdc`` of the current
+tree. Their RTL is that of the current tree, with two differences that leave the logic
+unchanged. The DMA arbiter inside ``sfec_dma_write`` has since been rewritten to the
+same grant function, checked over every request pattern, and the FIFO wrapper inside
+``sfec_tbcrc_enc`` has gained parameters whose defaults build the same FIFO.
+
+- Detailed routing of the largest pieces peaks near 20 GB or more, so each of them
+  must run alone on the machine: ``sfec_dma_read`` (21.7 GB), ``sfec_ldcore``
+  (19.6 GB), ``sfec_polar_build`` at the encoder's sizes (23.8 GB), the rest of
+  ``sfec_pfront`` (21.1 GB), the rest of ``sfec_harq`` (20.1 GB) and ``sfec_pscl_llr``
+  at 8 lanes (19.7 GB). ``sfec_ldrr_store`` (17.4 GB) runs alone as well.
+- Earlier layouts of ``sfec_dma_read`` and of the rests of ``sfec_tbcrc``,
+  ``sfec_pfront`` and ``sfec_ldenc`` stopped in clock-tree synthesis, because the hold
+  repair ran out of buffers at the write-data pins of plain RAM tiles, which fanned out
+  from one set of flops. These memories are therefore built of groups with their
+  inputs registered on the falling edge beside the tiles (RAMs).
+- The least margins of the clean layouts are the +15 ps WC setup of the rest of
+  ``sfec_pscl``, whose path was not read, and the +0.3 ps BC hold of the rest of
+  ``sfec_pfront``.
+- Most layouts ran beside others, so their times are a guide only. They leave out
+  steps that were stopped and run again or taken from an earlier run of the same piece,
+  and most waits for the router.
+
+Layout status
+~~~~~~~~~~~~~
+
+Every one of the 39 pieces under Layout pieces has a clean layout (Layouts), so
+``make pnr`` is passed. Two earlier ways of cutting the design did not finish detailed
+routing and are kept below. The whole ``sfec_harq_writer`` (30,407 cells after
+synthesis and 64 tiles) had no layout after two attempts, and is now laid out in two
+pieces instead, the writer without its beat buffer and the beat buffer at one eighth
+of its width (Layout pieces). These two pieces ran side by side with four router
+threads each. The 16-lane ``sfec_pscl_llr`` without its lanes (18,577 cells after
+synthesis and 23 tiles) was replaced by the whole module at 8 lanes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - Attempts
      - Best figure
-     - Attempts counted
-   * - ``sfec_harq_writer``
-     - ``SFEC_TOP=sfec_harq_writer CORE_UTILIZATION=20 MACRO_PLACE_HALO="10 2"``
-     - global routing without overflow; detailed routing killed for memory at 22.9 GB
-       with four threads, 23.2 GB with eight
-     - not reached
-     - two (global routing overflow at 25% utilization, memory at 20%)
-   * - ``sfec_pscl_llr`` at 16 lanes without its lanes
-     - as in Layouts, tiles fenced in the middle
-     - global routing without overflow; detailed routing killed for memory at 21.7 GB
-       with six threads
-     - not reached
-     - two (global routing overflow, memory)
+   * - ``sfec_harq_writer``, whole
+     - - At ``CORE_UTILIZATION=25`` with pins two tracks apart, global routing stopped
+         with 32,977 overflow left after 10 of 30 extra iterations.
+       - At ``CORE_UTILIZATION=20`` with halos of 10 by 2 um (``MACRO_PLACE_HALO="10
+         2"``) on a 335 um die, global routing ended without overflow, and detailed
+         routing was killed for memory in its first pass at 22.9 GB with four threads
+         and at 23.2 GB with eight.
+     - global routing without overflow at 20% utilization
+   * - ``sfec_pscl_llr`` at 16 lanes and N up to 256 without its lanes
+     - - At ``CORE_UTILIZATION=4`` with the tiles packed in a corner, global routing
+         stopped with 74,909 overflow left after 20 of 30 extra iterations.
+       - With the tiles fenced in the middle of the 307 um die and the cells spread
+         (``MACRO_PLACE_HALO="12 12" RTLMP_FENCE_LX=60 RTLMP_FENCE_LY=60
+         RTLMP_FENCE_UX=245 RTLMP_FENCE_UY=245 PLACE_DENSITY=0.1``), global routing
+         ended without overflow, and detailed routing was killed for memory in its
+         first pass at 21.7 GB with six threads.
+     - global routing without overflow
+
+The router's memory follows the die rather than the thread count. At 10% of the first
+pass the writer's router held 17.4 GB with eight threads and 16.5 GB with four. These
+two dies hold 8.4 and 9.1 million V1 shapes of the power grid, against 1.0 to 1.2
+million on the dies of about 100 um that routed in 13 to 14 GB.
