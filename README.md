@@ -92,7 +92,7 @@ target names are in the design notes (Measured results).
 | Synthesis of each unit, slow corner, before placement | 3.0 ns | met, least slack +114.6 ps (`sfec_dma_read`, the read engine of `sfec_dma`) | `make synth SFEC_TOP=<unit>` |
 | Synthesis of `sfec_top`, 384 lanes | 3.0 ns | met, +473.2 ps, 2,875,535 cells, 1,057 macros, on an earlier tree | `make synth` |
 | Synthesis of the reduced top | 3.0 ns | met, +445.8 ps, 1,172,498 cells, commit a0e96f6 | `make synth SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` |
-| Layout of every piece | every net routed, no router DRC, no negative slack at WC and BC | 37 of 38 pieces clean, `sfec_harq_writer` not, least WC setup slack +15 ps | `make pnr` with the variables of the design notes |
+| Layout of every piece | every net routed, no router DRC, no negative slack at WC and BC | 39 of 39 pieces clean, least WC setup slack +15 ps, least BC hold slack +0.3 ps | `make pnr` with the variables of the design notes |
 | Gate-level runs on the reduced top | test `gate` passes, every control output known from X | both pass on the netlist of a0e96f6, 7 jobs in 2,190 cycles as on the RTL, ID read after 86 cycles | `make gate-test`, `make gate-reset` at its sizes |
 | CI on a clean clone, two cores | half an hour (aim) | 39 min 42 s idle on the tree before the rate recovery's beat buffer groups, 180 of 180 targets passed, 1-minute load average 0.18 at the start, 8-core machine; this tree 29 min 26 s, 182 of 182, beside a gate-level run on the other six cores | `.ci/run` under `taskset -c 0,1` |
 
@@ -102,12 +102,11 @@ is the reduced top of the gate-level runs (design notes, Layout pieces).
 
 ## Known issues
 
-- `make pnr` is not passed: `sfec_harq_writer` has no clean layout, as detailed routing of the 335 um die its 64 tiles need takes more than 23 GB (design notes, Layout status).
 - `sfec_pscl_llr` is laid out whole at 8 processing elements per path only, as at 16 its 22,837 ports without the lanes need a die that did not route in 21.7 GB (design notes, Layout pieces).
 - The full-size netlist predates the last host fetch changes and five RAM group changes (design notes, Top-level synthesis).
 - The full-size top has no gate-level run, as its netlist needs about 32 GB in Icarus (verification notes, Gate-level tests).
 - The DMA read buffer's half-cycle read address path is the worst path of both tops (design notes, Unit synthesis).
-- Paths between the layout pieces of a unit are timed only in the unit's synthesis (design notes, Layout pieces).
+- Paths between the layout pieces of a unit, and the HARQ beat buffer's fanout to its 16 groups, are timed only in the unit's synthesis (design notes, Layout pieces).
 - The LDPC encoder's codeword banks have no falling-edge input registers, as in groups their enable keeps only +207.5 ps (design notes, RAMs).
 - The fetch, DMA read and HARQ interlock proofs are bounded, as longer runs gave no result in time (verification notes, Formal proofs).
 - `make formal-harq` reads a plain stand-in for the grouped HARQ beat buffers, as no property reads their data (verification notes, Formal proofs).
