@@ -432,7 +432,7 @@ own.
 
 The buffer holds 1,024 beats. A turn inside a job costs the drain of the batch's
 write-back, a write response and a read latency. For four 297-beat blocks at
-200-cycle latencies ``make test-harq`` measures 1,062 cycles a block, against about
+200-cycle latencies ``make test-harq`` measures 1,063 cycles a block, against about
 870 if no turn fell inside them. A turn is hidden only where it falls between jobs,
 since the next job's reads overlap it, so the buffer is sized to hold a whole TB of
 the throughput conditions. There a block writes 113 beats, and the eight blocks of a
@@ -1025,7 +1025,7 @@ sums, the first half of a two-cycle read) are flops, about 29,000 of them.
 
 The codeword of the target (N = 1,024, K = 311 with CRC11, no PC bits, A = 300,
 E = 1,000) takes 2,387 cycles from its first input beat to its last output beat
-(``make test-pscl``), against the requirement of 4,096. About 390 of them are the
+(``make test-pscl``), against the target of 4,096 (Targets). About 390 of them are the
 set-up cycle that precedes every f or g operation. The walk does not depend on
 the LLR values, so every codeword with the same kind map takes the same time.
 
@@ -1576,7 +1576,7 @@ Layouts gives for it.
 
 The RAM groups of the HARQ beat buffers and the accumulation store came after those
 counts. Synthesized alone, the whole writer now has 30,407 cells, the reader 17,774
-(1,225 more) and the store 21,182, so every piece stays below 40,000 cells.
+(1,225 more) and the store 21,182, so each of their pieces stays below 40,000 cells.
 
 .. list-table::
    :header-rows: 1

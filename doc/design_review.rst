@@ -163,9 +163,9 @@ Tests named ``test-top-*`` are top-level tests (``make test``).
      - Rate recovery sends a copy of each block command to ``sfec_harq`` when its
        fetch takes the command, and the stored values are read from that copy across
        jobs and for combine-only jobs once the interlock and poison checks pass.
-     - ``test-top-throughput-retx1`` and ``test-top-throughput-combine`` (97.8% and
-       97.7% busy), ``test-top-throughput-z96`` (95.2% and 95.0% busy) and
-       ``test-top-throughput-z192`` (97.5% and 95.6% busy).
+     - ``test-top-throughput-retx1`` and ``test-top-throughput-combine`` (97.9% and
+       97.8% busy), ``test-top-throughput-z96`` (95.3% and 95.1% busy) and
+       ``test-top-throughput-z192`` (97.5% and 95.5% busy).
    * - H-4
      - A write-back job J is decided in the cycle after an older entry A over its
        region is released. J keeps A's tag in its blocker set. Sixteen jobs later N
@@ -190,7 +190,7 @@ Tests named ``test-top-*`` are top-level tests (``make test``).
      - The RAM table still listed the hard-decision output on register-file macros.
      - low
      - The table lists eight quarter arrays of 96 x 22 in flops.
-     - reading of ``doc/design.rst``
+     - reading of the RAMs table in the design notes
    * - O-3
      - The busy definition used terms the interface specification does not define
        and left the cycles around a wait open, so the counters could not be checked

@@ -138,6 +138,10 @@ its gap lies close to the target:
 - The crossing is interpolated in log10 BLER. Its standard deviation follows from
   both counts to first order, and that of the gap from both crossings.
 
+The last run, on the model of commit b013034, gave a gap of +0.247 ± 0.018 dB (model
+5.544 ± 0.011 dB, py3gpp 5.297 ± 0.014 dB), so the target lies within one standard
+deviation of the point estimate.
+
 Encoder models
 ~~~~~~~~~~~~~~
 
@@ -1659,7 +1663,7 @@ hash of its own before it splits the netlist.
        28 seconds in all at a peak of 11.6 GB
 
 The full-size top has no gate-level run. At 11 kB a cell its 2,875,535 cells would
-need about 32 GB in Icarus, more than this machine's 23 GB.
+need about 32 GB in Icarus, more than the 24 GiB of the machines here.
 
 What is not verified
 --------------------

@@ -28,7 +28,7 @@ $(call toptb_sized,$(1)) +test=gate +cases=$(BUILD)/toptb_$(1)/gate +seed=401 $(
 endef
 
 # THE REDUCED TOP IN CI
-# The sizes of the reduced top that is synthesized and laid out, where Z above the lanes and N
+# The sizes of the reduced top that is synthesized and run at gate level, where Z above the lanes and N
 # above the list decoder's largest code are turned away
 TOPTB_REDUCED     := 32_16_8
 TOPTB_REDUCED_BIN := $(call toptb_sized,$(TOPTB_REDUCED))

@@ -50,7 +50,7 @@ harness and tests; `dv/unit/` unit testbenches; `dv/tests/` case generators;
 `dv/mutants/`, `dv/formal/`, `dv/coverage/`, `dv/gate/` planted faults, proofs,
 coverage and gate-level runs; `doc/` the interface specification, design notes,
 verification notes and design review; `include/sfec_regs.h` the register header;
-`syn/` the OpenROAD flow configuration, constraints and reports.
+`syn/` the OpenROAD flow configuration, constraints and scripts.
 
 ## Build and test
 
@@ -74,15 +74,15 @@ target names are in the design notes (Measured results).
 | --- | --- | --- | --- |
 | Decoded throughput, 200 BG1 blocks in the target's conditions | 4.0 Gb/s | 6.66 Gb/s (84,187 cycles) | `make test-top-throughput` |
 | Engine busy in that run | 85% each | 97.9% and 97.9% | `make test-top-throughput` |
-| The same blocks as RV2 retransmissions, Ncb 9,600 | 4.0 Gb/s, 85% | 6.66 Gb/s, 97.9% and 97.9% | `make test-top-throughput-retx` |
-| 200 one-block retransmissions, Z = 384 | 4.0 Gb/s, 85% | 6.66 Gb/s (84,251 cycles), 97.8% and 97.8% | `make test-top-throughput-retx1` |
-| 25 combine-only TBs of eight blocks, Z = 384 | 4.0 Gb/s, 85% | 6.66 Gb/s (84,199 cycles), 97.9% and 97.9% | `make test-top-throughput-combine` |
-| 200 one-block retransmissions, Z = 96, four to a bank | 85% | 95.2% and 95.0%, 5.63 Gb/s, 124 cycles a block | `make test-top-throughput-z96` |
-| The same at Z = 192, two to a bank | 85% | 97.5% and 95.6%, 6.27 Gb/s, 223 cycles a block | `make test-top-throughput-z192` |
+| The same blocks as RV2 retransmissions, Ncb 9,600 | 85% | 6.66 Gb/s (84,248 cycles), 97.8% and 97.8% | `make test-top-throughput-retx` |
+| 200 one-block retransmissions, Z = 384 | 85% | 6.66 Gb/s (84,189 cycles), 97.9% and 97.9% | `make test-top-throughput-retx1` |
+| 25 combine-only TBs of eight blocks, Z = 384 | 85% | 6.66 Gb/s (84,218 cycles), 97.8% and 97.8% | `make test-top-throughput-combine` |
+| 200 one-block retransmissions, Z = 96, four to a bank | 85% | 95.3% and 95.1%, 5.64 Gb/s, 124 cycles a block | `make test-top-throughput-z96` |
+| The same at Z = 192, two to a bank | 85% | 97.5% and 95.5%, 6.27 Gb/s, 223 cycles a block | `make test-top-throughput-z192` |
 | Busy counter rise in three 12,000-cycle W stalls | blocks inside times cycles a block | 2,831, 3,344 and 2,798 against 8,240, 9,064 and 8,240 (4.80 Gb/s, 70.5% busy, targets not applied) | `make test-top-throughput-stall` |
 | LDPC BLER 1e-2 gap to py3gpp, 8 iterations, BG1 R = 1/3, 1/2, 0.9 and BG2 R = 1/3, 1/2, 1,400 frames a point | 0.25 dB | −0.17, −0.07, +0.03 and −0.07, −0.01 dB (about ±0.05 dB) | `make bler` |
-| The same, BG2 R = 0.9 | 0.25 dB | +0.247 ± 0.018 dB (model 5.544 ± 0.011, py3gpp 5.297 ± 0.014 dB) | `make bler-precise` |
-| UCI BLER 1e-2 gap to a floating-point SCL decoder, L = 8, A = 12, 19, 300, 20,000 frames or 100 errors a point | 0.25 dB | +0.03, +0.01 and +0.02 dB | `make bler-polar` |
+| The same, BG2 R = 0.9 | 0.25 dB | +0.247 ± 0.018 dB (model 5.544 ± 0.011, py3gpp 5.297 ± 0.014 dB), model of commit b013034 | `make bler-precise` |
+| UCI BLER 1e-2 gap to the project's floating-point SCL decoder in NumPy (py3gpp has no list decoder), L = 8, A = 12, 19, 300, 20,000 frames or 100 errors a point | 0.25 dB | +0.03, +0.01 and +0.02 dB | `make bler-polar` |
 | SCL decoder, N = 1,024, A = 300, E = 1,000 | 4,096 cycles | 2,387 cycles | `make test-pscl` |
 | Line and branch coverage | 90% each | 95.5% (2,997 of 3,139) and 98.5% (2,120 of 2,152), lowest unit `common`, 84.0% and 95.2% | `make coverage-check` in `make ci` |
 | Cover points of the test plan | all | 33 of 33 | `make coverage-check` in `make ci` |
@@ -105,20 +105,20 @@ is the reduced top of the gate-level runs (design notes, Layout pieces).
 - `sfec_pscl_llr` is laid out whole at 8 processing elements per path only, as at 16 its 22,837 ports without the lanes need a die that did not route in 21.7 GB (design notes, Layout pieces).
 - The full-size netlist predates the last host fetch changes and five RAM group changes (design notes, Top-level synthesis).
 - The full-size top has no gate-level run, as its netlist needs about 32 GB in Icarus (verification notes, Gate-level tests).
-- The DMA read buffer's half-cycle read address path is the worst path of both tops (design notes, Unit synthesis).
+- The DMA read buffer's half-cycle read address path is the worst path of both tops (design notes, Top-level synthesis).
 - Paths between the layout pieces of a unit, and the HARQ beat buffer's fanout to its 16 groups, are timed only in the unit's synthesis (design notes, Layout pieces).
 - The LDPC encoder's codeword banks have no falling-edge input registers, as in groups their enable keeps only +207.5 ps (design notes, RAMs).
 - The fetch, DMA read and HARQ interlock proofs are bounded, as longer runs gave no result in time (verification notes, Formal proofs).
 - `make formal-harq` reads a plain stand-in for the grouped HARQ beat buffers, as no property reads their data (verification notes, Formal proofs).
 - M33's proof leaves one step argued, and M44 is caught only by an assertion, as it does not show at the ports (verification notes, Planted-fault results).
 - CI takes 39 min 42 s on two cores, 9 min 42 s over the half hour aimed at (verification notes, Running the tests).
-- The BG2 R = 0.9 gap meets 0.25 dB on the point estimate only, as the target lies within one standard deviation.
+- The BG2 R = 0.9 gap meets 0.25 dB on the point estimate only, as the target lies within one standard deviation (verification notes, Reference model).
 - A ring whose `DESC_PROD` or `CPL_CONS` moves backwards every second cycle waits until those writes stop (interface specification, Arbitration).
 - A combining job on another region, rung before the job setting the HARQ sticky flag completes, may combine or fail (verification notes, Top-level harness).
 - A poison decision up to 2 cycles past the bound goes unseen in `test-top-harq-clear-flight` (verification notes, What is not verified).
 - A read by a HARQ_DEP job is named only where no other job in flight shares the beat, as all share one AXI ID (verification notes, Top-level harness).
 - The test `gate` misses some wrong build sizes and cannot run with N up to 128, because of its job sizes (verification notes, Gate-level tests).
-- Packed Z = 96 blocks reach 5.63 Gb/s, as a bank's four read-outs share one CRC unit (design notes, sfec_ldctl).
+- Packed Z = 96 blocks reach 5.64 Gb/s, as a bank's four read-outs share one CRC unit (design notes, sfec_ldctl).
 - A TB of more than nine 113-beat blocks, or three of 297, pays a HARQ write-back turn inside the TB (design notes, Batches).
 - A failing job still reads the stored HARQ values of its blocks already decided, which were read ahead (design notes, Batches).
 - The planner's time per TB is counted, not measured, at about 50 cycles for one block (design notes, sfec_tbcrc).
