@@ -97,8 +97,8 @@ target names are in the design notes (Measured results).
 | CI on a clean clone, two cores | half an hour (aim) | 39 min 42 s idle on the tree before the rate recovery's beat buffer groups, 180 of 180 targets passed, 1-minute load average 0.18 at the start, 8-core machine; this tree 29 min 26 s, 182 of 182, beside a gate-level run on the other six cores | `.ci/run` under `taskset -c 0,1` |
 
 Every layout runs from the one `syn/config.mk` and `syn/constraint.sdc`, the large
-units in pieces and `sfec_ldcore`, `sfec_ldctl` and `sfec_pscl` at reduced sizes, as
-is the reduced top of the gate-level runs (design notes, Layout pieces).
+units in pieces and `sfec_ldcore`, `sfec_ldctl` and `sfec_pscl` at reduced sizes
+(design notes, Layout pieces).
 
 ## Known issues
 
