@@ -54,22 +54,20 @@ Running the tests
 - A single test runs as ``make test-<name>``. Each builds in its own folder under
   ``$(BUILD)``, which is ``build/`` unless given on the command line.
 - ``.ci/run`` on a clean clone, on two cores (``taskset -c 0,1``) of an 8-core machine
-  with nothing else running and an empty home folder, took 39 min 42 s, 9 min 42 s
-  over the half hour aimed at. The 1-minute load average was 0.18 at the start, and
-  the 5- and 15-minute averages, 2.80 and 5.64, still held the layouts that had ended
-  two minutes before. All 180 targets passed, with 66.8 processor-minutes in the
-  targets. Besides the shared builds, the largest targets were ``make formal-dma_read``
+  with nothing else running and an empty home folder, took 39 min 42 s on the tree
+  before the rate recovery's beat buffer groups. The 1-minute load average was 0.18 at
+  the start. All 180 targets passed, with 66.8 processor-minutes in the targets.
+  Besides the shared builds, the largest targets were ``make formal-dma_read``
   (365 processor-seconds), ``make mutant-M35`` and ``mutant-M36`` (292 and 272, each
   recompiling the encoder's files of the top) and ``make formal-host_fetch`` (128).
-  An earlier tree, before the RAM groups of the TB CRC payload store, the polar LLR
-  store and the encoder, took 34 min 21 s and 55.2 processor-minutes the same way.
-- On the tree with the rate recovery's beat buffer in groups and the two
-  ``test-top-harq-payload-error`` tests, ``.ci/run`` on a clean clone under
-  ``taskset -c 0,1`` with an empty home folder took 29 min 26 s, all 182 targets
-  passed with 47.8 processor-minutes in the targets, and coverage was unchanged (95.5%
-  lines, 98.5% branches, 33 of 33 cover points). ``make gate-test`` ran on the other
-  six cores of the 8-core machine throughout, and the 1-minute load average was 1.16
-  at the start, so this is not a figure of an idle machine.
+- On this tree (commit 05b19bc, whose ``rtl/`` and ``dv/`` differ from the present
+  ones only in one comment) ``.ci/run`` on a clean clone under ``taskset
+  -c 0,1`` with an empty home folder took 75 min 33 s. All 182 targets passed, and
+  coverage was 95.5% of lines, 98.5% of branches and 33 of 33 cover points. The
+  full-size synthesis ran on the other cores (``taskset -c 2-7``) throughout, and the targets took
+  123.2 processor-minutes against 47.8 for the same targets on an earlier run, so the
+  two cores ran at well under their idle speed. This is not a figure of an idle
+  machine, and the tree has no idle figure.
 
 Reference model
 ---------------

@@ -94,7 +94,7 @@ target names are in the design notes (Measured results).
 | Synthesis of the reduced top | 3.0 ns | met, +445.8 ps, 1,172,498 cells, commit a0e96f6 | `make synth SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` |
 | Layout of every piece | every net routed, no router DRC, no negative slack at WC and BC | 39 of 39 pieces clean, least WC setup slack +15 ps, least BC hold slack +0.3 ps | `make pnr` with the variables of the design notes |
 | Gate-level runs on the reduced top | test `gate` passes, every control output known from X | both pass on the netlist of a0e96f6, 7 jobs in 2,190 cycles as on the RTL, ID read after 86 cycles | `make gate-test`, `make gate-reset` at its sizes |
-| CI on a clean clone, two cores | half an hour (aim) | 39 min 42 s idle on the tree before the rate recovery's beat buffer groups, 180 of 180 targets passed, 1-minute load average 0.18 at the start, 8-core machine; this tree 29 min 26 s, 182 of 182, beside a gate-level run on the other six cores | `.ci/run` under `taskset -c 0,1` |
+| CI on a clean clone, two cores | half an hour (aim) | 39 min 42 s idle on an earlier tree, 180 of 180 targets passed, 1-minute load average 0.18 at the start, 8-core machine; this tree 75 min 33 s, 182 of 182, beside the full-size synthesis on the other six cores (not an idle figure) | `.ci/run` under `taskset -c 0,1` |
 
 Every layout runs from the one `syn/config.mk` and `syn/constraint.sdc`, the large
 units in pieces and `sfec_ldcore`, `sfec_ldctl` and `sfec_pscl` at reduced sizes
@@ -111,7 +111,7 @@ units in pieces and `sfec_ldcore`, `sfec_ldctl` and `sfec_pscl` at reduced sizes
 - The fetch, DMA read and HARQ interlock proofs are bounded, as longer runs gave no result in time (verification notes, Formal proofs).
 - `make formal-harq` reads a plain stand-in for the grouped HARQ beat buffers, as no property reads their data (verification notes, Formal proofs).
 - M33's proof leaves one step argued, and M44 is caught only by an assertion, as it does not show at the ports (verification notes, Planted-fault results).
-- CI takes 39 min 42 s on two cores, 9 min 42 s over the half hour aimed at (verification notes, Running the tests).
+- CI has no idle figure on this tree, as its only run shared the machine with the full-size synthesis; idle, an earlier tree took 39 min 42 s (verification notes, Running the tests).
 - The BG2 R = 0.9 gap meets 0.25 dB on the point estimate only, as the target lies within one standard deviation (verification notes, Reference model).
 - A ring whose `DESC_PROD` or `CPL_CONS` moves backwards every second cycle waits until those writes stop (interface specification, Arbitration).
 - A combining job on another region, rung before the job setting the HARQ sticky flag completes, may combine or fail (verification notes, Top-level harness).
