@@ -84,21 +84,41 @@ target names are in the design notes (Measured results).
 | The same, BG2 R = 0.9 | 0.25 dB | +0.247 ± 0.018 dB (model 5.544 ± 0.011, py3gpp 5.297 ± 0.014 dB), model of commit b013034 | `make bler-precise` |
 | UCI BLER 1e-2 gap to the project's floating-point SCL decoder in NumPy (py3gpp has no list decoder), L = 8, A = 12, 19, 300, 20,000 frames or 100 errors a point | 0.25 dB | +0.03, +0.01 and +0.02 dB | `make bler-polar` |
 | SCL decoder, N = 1,024, A = 300, E = 1,000 | 4,096 cycles | 2,387 cycles | `make test-pscl` |
-| Line and branch coverage | 90% each | 95.5% (2,997 of 3,139) and 98.5% (2,120 of 2,152), lowest unit `common`, 84.0% and 95.2% | `make coverage-check` in `make ci` |
-| Cover points of the test plan | all | 33 of 33 | `make coverage-check` in `make ci` |
+
+## Sign-off
+
+The `rtl/` of this tree has not changed since commit 152924d. Every run below was taken
+on it, except the full-size synthesis, and two layout pieces predate changes that
+leave their logic unchanged (design notes, Layouts).
+
+A layout is clean with every net routed, no router DRC violation and no negative setup
+or hold slack at the WC and BC corners. Every layout runs from the one `syn/config.mk`
+and `syn/constraint.sdc`, the large units in pieces and `sfec_ldcore`, `sfec_ldctl` and
+`sfec_pscl` at reduced sizes (design notes, Layout pieces).
+
+| Check | Requirement | Result | Run |
+| --- | --- | --- | --- |
+| Synthesis of `sfec_top`, 384 lanes, slow corner, before placement | 3.0 ns | met, +473.2 ps, 2,875,535 cells, 1,057 macros, on an earlier tree | `make synth` |
+| Synthesis of the reduced top | 3.0 ns | met, +445.8 ps, 1,172,498 cells, commit a0e96f6 | `make synth SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` |
+| Layout of `sfec_host`, whole | clean | clean, least setup slack +643.8 ps, least hold slack +0.7 ps | `make pnr`, design notes (Layouts) |
+| Layout of `sfec_tbcrc_enc`, whole | clean | clean, least setup slack +519.0 ps, least hold slack +3.5 ps | `make pnr`, design notes (Layouts) |
+| Layout of `sfec_dma`, 2 pieces | clean | clean, least setup slack +262 ps, least hold slack +4 ps | `make pnr`, design notes (Layouts) |
+| Layout of `sfec_tbcrc`, 2 pieces | clean | clean, least setup slack +518 ps, least hold slack +1 ps | `make pnr`, design notes (Layouts) |
+| Layout of `sfec_ldrr`, 5 pieces | clean | clean, least setup slack +96 ps, least hold slack +4 ps | `make pnr`, design notes (Layouts) |
+| Layout of `sfec_harq`, 5 pieces, the writer's beat buffer at one eighth of its width | clean | clean, least setup slack +48 ps, least hold slack +2 ps | `make pnr`, design notes (Layouts) |
+| Layout of `sfec_ldctl`, 2 pieces at 32 lanes | clean | clean, least setup slack +627.2 ps, least hold slack +2 ps | `make pnr`, design notes (Layouts) |
+| Layout of `sfec_ldcore`, whole at 32 lanes | clean | clean, least setup slack +456 ps, least hold slack +1 ps | `make pnr`, design notes (Layouts) |
+| Layout of `sfec_ldenc`, 5 pieces | clean | clean, least setup slack +339 ps, least hold slack +2 ps | `make pnr`, design notes (Layouts) |
+| Layout of `sfec_pfront`, 4 pieces | clean | clean, least setup slack +292 ps, least hold slack +0.3 ps | `make pnr`, design notes (Layouts) |
+| Layout of `sfec_pscl`, 8 pieces at 16 lanes and N up to 256, `sfec_pscl_llr` at 8 lanes | clean | clean, least setup slack +15 ps, least hold slack +3 ps | `make pnr`, design notes (Layouts) |
+| Layout of `sfec_penc`, 3 pieces | clean | clean, least setup slack +143 ps, least hold slack +3 ps | `make pnr`, design notes (Layouts) |
+| Gate-level test on the reduced top's netlist | test `gate` passes | passes, 7 jobs in 2,190 cycles as on the RTL, commit a0e96f6 | `make gate-test` |
+| Gate-level reset from X on that netlist | every control output known | all known, ID read after 86 cycles, commit a0e96f6 | `make gate-reset` |
+| Line and branch coverage, cover points | 90% each, all | 95.5% of lines (2,997 of 3,139) and 98.5% of branches (2,120 of 2,152), lowest unit `common`, 84.0% and 95.2%; 33 of 33 cover points | `make coverage-check` in `make ci` |
 | Planted faults M01 to M56 (M55, M56 placed by hand) | caught or equivalent, two waived at most | all caught but M05, M06, M32, M38 (equivalent by eqy), M33 (unobservable by SymbiYosys), M18, M30 (waived) | `make mutant-<id>` in `make ci` |
 | Proofs of host completions, FIFOs, M33 | proof | proved for traces of any length | `make formal-host_cpl`, `formal-fifo`, `formal-m33` |
 | Proofs of fetch, DMA read order, HARQ interlock | proof | bounded, 16, 14 and 12 cycles from reset | `make formal-host_fetch`, `formal-dma_read`, `formal-harq` |
-| Synthesis of each unit, slow corner, before placement | 3.0 ns | met, least slack +114.6 ps (`sfec_dma_read`, the read engine of `sfec_dma`) | `make synth SFEC_TOP=<unit>` |
-| Synthesis of `sfec_top`, 384 lanes | 3.0 ns | met, +473.2 ps, 2,875,535 cells, 1,057 macros, on an earlier tree | `make synth` |
-| Synthesis of the reduced top | 3.0 ns | met, +445.8 ps, 1,172,498 cells, commit a0e96f6 | `make synth SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` |
-| Layout of every piece | every net routed, no router DRC, no negative slack at WC and BC | 39 of 39 pieces clean, least WC setup slack +15 ps, least BC hold slack +0.3 ps | `make pnr` with the variables of the design notes |
-| Gate-level runs on the reduced top | test `gate` passes, every control output known from X | both pass on the netlist of a0e96f6, 7 jobs in 2,190 cycles as on the RTL, ID read after 86 cycles | `make gate-test`, `make gate-reset` at its sizes |
 | CI on a clean clone, two cores | half an hour (aim) | 39 min 42 s idle on an earlier tree, 180 of 180 targets passed, 1-minute load average 0.18 at the start, 8-core machine; this tree 75 min 33 s, 182 of 182, beside the full-size synthesis on the other six cores (not an idle figure) | `.ci/run` under `taskset -c 0,1` |
-
-Every layout runs from the one `syn/config.mk` and `syn/constraint.sdc`, the large
-units in pieces and `sfec_ldcore`, `sfec_ldctl` and `sfec_pscl` at reduced sizes
-(design notes, Layout pieces).
 
 ## Known issues
 
