@@ -1484,18 +1484,23 @@ under five minutes.
 Top-level synthesis
 ~~~~~~~~~~~~~~~~~~~
 
-The full-size ``sfec_top`` (384 lanes, ``make synth``) maps to 2,875,535 cells and
-1,057 macros in 620,229 um2, in 3 hours 15 minutes of Yosys with a peak of 11.8 GB,
-beside unit syntheses, the reduced top and testbench builds. Timing took 32 minutes
-at a peak of 13.1 GB.
+The full-size ``sfec_top`` (384 lanes, ``make synth``) of commit 8abe525, whose
+``rtl/`` is that of the release tree, maps to 2,885,491 cells and 1,059 macros in
+621,969 um2, in 2 hours 3 minutes of Yosys with a peak of 11.8 GB, alone on the
+machine (``taskset -c 2-7``). Timing took about 19 minutes; its peak memory was not
+recorded. An earlier tree, before the host fetch's capped turn wait and limit writes
+and the RAM groups of five stores, mapped to 2,875,535 cells and 1,057 macros with
++473.2 ps.
 
-- It meets 3.0 ns before placement with +473.2 ps, the same on the mapped netlist and
+- It meets 3.0 ns before placement with +445.8 ps, the same on the mapped netlist and
   after electrical repair, and no violating endpoint.
 - The worst path is a half-cycle path. It starts at the route queue of the host's
   descriptor fetch (a client's ready) and runs through the return arbitration of the
   DMA into the falling-edge read-address registers of the DMA read buffer, as in the
-  reduced top and in ``sfec_dma_read`` alone.
-- The −219.5 ps of the earlier tree at the read enables of the 90 path-memory tiles of
+  reduced top and in ``sfec_dma_read`` alone, with the same slack as in the reduced
+  top. The paths out of the falling-edge registers have +974.9 ps, the least from the
+  read-address registers of the rate recovery's beat buffer groups.
+- The −219.5 ps of an older tree at the read enables of the 90 path-memory tiles of
   ``sfec_pscl``, and its +108.3 ps after repair in the lightest-row search of
   ``sfec_polar_build``, are gone. That tree predated the HARQ blocker mask, the
   planner's four-bit divisions, the search stage of ``sfec_polar_build``, the quartered
@@ -1515,14 +1520,6 @@ falling-edge registers have +974.9 ps, the least from the read-address registers
 the rate recovery's beat buffer groups. Both gate-level runs read this netlist
 and pass (verification notes, Gate-level tests). An earlier tree mapped to 1,167,141 cells
 with +473.2 ps.
-
-The full-size netlist predates two later changes to the
-host's fetch, the capped turn wait and the limit writes of the register block, and
-the RAM groups of the TB CRC payload store, the polar LLR store, the LDPC
-encoder's linear buffers and beat FIFO, and the rate recovery's beat buffer. The affected units have been synthesized
-again since (Unit synthesis): ``sfec_host`` with +822.6 ps, ``sfec_tbcrc`` with
-+953.5 ps, ``sfec_pfront`` with +268.6 ps, on the new half cycle from the LLR read
-response to the store's enable, and ``sfec_ldenc`` with +613.6 ps.
 
 Flow settings
 ~~~~~~~~~~~~~

@@ -1660,7 +1660,7 @@ hash of its own before it splits the netlist.
        statuses, and every record, payload and coded bit equals the model's. 25 minutes
        28 seconds in all at a peak of 11.6 GB
 
-The full-size top has no gate-level run. At 11 kB a cell its 2,875,535 cells would
+The full-size top has no gate-level run. At 11 kB a cell its 2,885,491 cells would
 need about 32 GB in Icarus, more than the 24 GiB of the machines here.
 
 What is not verified

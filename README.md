@@ -3,7 +3,7 @@
 Soltau-FEC is a 5G NR channel-coding offload block in SystemVerilog. Software posts
 64-byte descriptors on four rings. The block fetches them and their data over one
 512-bit AXI4 master port, runs the job and writes the results and a completion record
-back to memory. It runs on one clock, targeting 333 MHz on ASAP7.
+back to memory. It runs on one clock, targeting 333 MHz on ASAP7. This is release 1.0.
 
 Ring 0 decodes LDPC transport blocks through two 384-lane layered decoders with HARQ
 combining, ring 1 encodes them, ring 2 decodes UCI polar codewords with an eight-path
@@ -85,11 +85,11 @@ target names are in the design notes (Measured results).
 | UCI BLER 1e-2 gap to the project's floating-point SCL decoder in NumPy (py3gpp has no list decoder), L = 8, A = 12, 19, 300, 20,000 frames or 100 errors a point | 0.25 dB | +0.03, +0.01 and +0.02 dB | `make bler-polar` |
 | SCL decoder, N = 1,024, A = 300, E = 1,000 | 4,096 cycles | 2,387 cycles | `make test-pscl` |
 
-## Sign-off
+## Release 1.0 sign-off
 
-The `rtl/` of this tree has not changed since commit 152924d. Every run below was taken
-on it, except the full-size synthesis, and two layout pieces predate changes that
-leave their logic unchanged (design notes, Layouts).
+Release 1.0 is this tree. Its `rtl/` has not changed since commit 152924d, and every
+run below was taken on that `rtl/`, except two layout pieces that predate changes
+leaving their logic unchanged (design notes, Layouts).
 
 A layout is clean with every net routed, no router DRC violation and no negative setup
 or hold slack at the WC and BC corners. Every layout runs from the one `syn/config.mk`
@@ -98,7 +98,7 @@ and `syn/constraint.sdc`, the large units in pieces and `sfec_ldcore`, `sfec_ldc
 
 | Check | Requirement | Result | Run |
 | --- | --- | --- | --- |
-| Synthesis of `sfec_top`, 384 lanes, slow corner, before placement | 3.0 ns | met, +473.2 ps, 2,875,535 cells, 1,057 macros, on an earlier tree | `make synth` |
+| Synthesis of `sfec_top`, 384 lanes, slow corner, before placement | 3.0 ns | met, +445.8 ps, 2,885,491 cells, 1,059 macros, commit 8abe525 | `make synth` |
 | Synthesis of the reduced top | 3.0 ns | met, +445.8 ps, 1,172,498 cells, commit a0e96f6 | `make synth SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` |
 | Layout of `sfec_host`, whole | clean | clean, least setup slack +643.8 ps, least hold slack +0.7 ps | `make pnr`, design notes (Layouts) |
 | Layout of `sfec_tbcrc_enc`, whole | clean | clean, least setup slack +519.0 ps, least hold slack +3.5 ps | `make pnr`, design notes (Layouts) |
@@ -123,7 +123,6 @@ and `syn/constraint.sdc`, the large units in pieces and `sfec_ldcore`, `sfec_ldc
 ## Known issues
 
 - `sfec_pscl_llr` is laid out whole at 8 processing elements per path only, as at 16 its 22,837 ports without the lanes need a die that did not route in 21.7 GB (design notes, Layout pieces).
-- The full-size netlist predates the last host fetch changes and five RAM group changes (design notes, Top-level synthesis).
 - The full-size top has no gate-level run, as its netlist needs about 32 GB in Icarus (verification notes, Gate-level tests).
 - The DMA read buffer's half-cycle read address path is the worst path of both tops (design notes, Top-level synthesis).
 - Paths between the layout pieces of a unit, and the HARQ beat buffer's fanout to its 16 groups, are timed only in the unit's synthesis (design notes, Layout pieces).
