@@ -53,21 +53,20 @@ Running the tests
   ``python3`` wrapper doubled the time each make run spends reading the Makefiles.
 - A single test runs as ``make test-<name>``. Each builds in its own folder under
   ``$(BUILD)``, which is ``build/`` unless given on the command line.
-- ``.ci/run`` on a clean clone, on two cores (``taskset -c 0,1``) of an 8-core machine
-  with nothing else running and an empty home folder, took 39 min 42 s on the tree
-  before the rate recovery's beat buffer groups. The 1-minute load average was 0.18 at
-  the start. All 180 targets passed, with 66.8 processor-minutes in the targets.
-  Besides the shared builds, the largest targets were ``make formal-dma_read``
-  (365 processor-seconds), ``make mutant-M35`` and ``mutant-M36`` (292 and 272, each
-  recompiling the encoder's files of the top) and ``make formal-host_fetch`` (128).
-- On this tree (commit 05b19bc, whose ``rtl/`` and ``dv/`` differ from the present
-  ones only in one comment) ``.ci/run`` on a clean clone under ``taskset
-  -c 0,1`` with an empty home folder took 75 min 33 s. All 182 targets passed, and
-  coverage was 95.5% of lines, 98.5% of branches and 33 of 33 cover points. The
-  full-size synthesis ran on the other cores (``taskset -c 2-7``) throughout, and the targets took
-  123.2 processor-minutes against 47.8 for the same targets on an earlier run, so the
-  two cores ran at well under their idle speed. This is not a figure of an idle
-  machine, and the tree has no idle figure.
+- ``.ci/run`` on a clean clone of commit 8abe525, whose ``rtl/`` and ``dv/`` are those
+  of the release, on two cores (``taskset -c 0,1``) of an 8-core machine with nothing
+  else running and an empty home folder, took 41 min 4 s. The 1-minute load average
+  was 0.00 at the start. All 182 targets passed, with 66.8 processor-minutes in the
+  targets, and coverage was 95.5% of lines, 98.5% of branches and 33 of 33 cover
+  points. Besides the shared builds, the largest targets were ``make
+  formal-dma_read`` (340 processor-seconds), ``make mutant-M35`` and ``mutant-M36``
+  (303 and 287, each recompiling the encoder's files of the top) and ``make
+  formal-host_fetch`` (130).
+- An earlier run of this tree's ``rtl/`` took 75 min 33 s beside the full-size
+  synthesis on the other six cores, at 123.2 processor-minutes against the 66.8
+  above, because sharing the machine slows the two cores well below their idle speed.
+- The targets' 66.8 processor-minutes alone need more than half an hour on two cores,
+  so CI misses the half-hour aim of the requirements.
 
 Reference model
 ---------------

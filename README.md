@@ -118,7 +118,7 @@ and `syn/constraint.sdc`, the large units in pieces and `sfec_ldcore`, `sfec_ldc
 | Planted faults M01 to M56 (M55, M56 placed by hand) | caught or equivalent, two waived at most | all caught but M05, M06, M32, M38 (equivalent by eqy), M33 (unobservable by SymbiYosys), M18, M30 (waived) | `make mutant-<id>` in `make ci` |
 | Proofs of host completions, FIFOs, M33 | proof | proved for traces of any length | `make formal-host_cpl`, `formal-fifo`, `formal-m33` |
 | Proofs of fetch, DMA read order, HARQ interlock | proof | bounded, 16, 14 and 12 cycles from reset | `make formal-host_fetch`, `formal-dma_read`, `formal-harq` |
-| CI on a clean clone, two cores | half an hour (aim) | 39 min 42 s idle on an earlier tree, 180 of 180 targets passed, 1-minute load average 0.18 at the start, 8-core machine; this tree 75 min 33 s, 182 of 182, beside the full-size synthesis on the other six cores (not an idle figure) | `.ci/run` under `taskset -c 0,1` |
+| CI on a clean clone, two cores | half an hour (aim) | 41 min 4 s, 182 of 182 targets passed, commit 8abe525, nothing else running, 1-minute load average 0.00 at the start, 8-core machine | `.ci/run` under `taskset -c 0,1` |
 
 ## Known issues
 
@@ -130,7 +130,7 @@ and `syn/constraint.sdc`, the large units in pieces and `sfec_ldcore`, `sfec_ldc
 - The fetch, DMA read and HARQ interlock proofs are bounded, as longer runs gave no result in time (verification notes, Formal proofs).
 - `make formal-harq` reads a plain stand-in for the grouped HARQ beat buffers, as no property reads their data (verification notes, Formal proofs).
 - M33's proof leaves one step argued, and M44 is caught only by an assertion, as it does not show at the ports (verification notes, Planted-fault results).
-- CI has no idle figure on this tree, as its only run shared the machine with the full-size synthesis; idle, an earlier tree took 39 min 42 s (verification notes, Running the tests).
+- CI takes 41 min 4 s on two idle cores against its half-hour aim, as its targets need 66.8 processor-minutes (verification notes, Running the tests).
 - The BG2 R = 0.9 gap meets 0.25 dB on the point estimate only, as the target lies within one standard deviation (verification notes, Reference model).
 - A ring whose `DESC_PROD` or `CPL_CONS` moves backwards every second cycle waits until those writes stop (interface specification, Arbitration).
 - A combining job on another region, rung before the job setting the HARQ sticky flag completes, may combine or fail (verification notes, Top-level harness).
