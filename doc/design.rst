@@ -455,15 +455,30 @@ sfec_ldctl
   looks up the read order in ``sfec_order_pkg`` and the circulant in the sparse
   table, and reduces the shift modulo Z in three pipeline stages. Five stages feed
   an 8-entry queue. Rows take the three layer slots in turn.
-- Scheduler (``sfec_ldctl_sched``). One circulant read is issued a cycle. A read
-  waits while its column has a write pending (one scoreboard bit per column) and a
-  layer's first read waits for its slot to be free. A layer's writes may start five
-  cycles after its last read and then stream one a cycle in the write order of the
-  ROM. A column's pending bit clears so that its next read is issued five cycles
-  after its write decision at the earliest, when the bank holds the new value. The
-  order tables only shorten the stalls, since the scoreboard alone keeps the reads
-  correct. ``rtl/ldctl/gen_order.py`` generates them by a search over a cycle model
-  of this schedule.
+- Scheduler (``sfec_ldctl_sched``). One circulant read is issued a cycle. A layer's
+  first read waits for its slot to be free. A layer's writes may start five cycles
+  after its last read and then stream one a cycle in the write order of the ROM.
+- Read-after-write rule. A column is pending from its read to the write decision of
+  the same row (one scoreboard bit per column), and a read of a pending column waits.
+  The bank holds the new value from five cycles after the write decision. In the four
+  cycles between, the write sits in the scheduler's write window with its column, its
+  shift and whether every running segment of the group takes the row. A read of such a
+  column is issued as a bypassed read when every running segment takes the writing row,
+  and otherwise waits until the write leaves the window. So a read may follow the write
+  decision of its column by one cycle when the bypass applies and by five otherwise.
+  The rule holds for every row of both base graphs. A group whose segments have
+  different row counts therefore bypasses only writes of rows that all its running
+  segments share.
+- A bypassed read carries ``rd_bypass``, the write's age in ``rd_source`` (0 when the
+  write was decided in the cycle before the read, up to 3) and in ``rd_shift`` the
+  rotation (s_r − s_w) mod Z from the writing row's frame to the reading row's.
+- The order tables only shorten the stalls, since the scoreboard and the window alone
+  keep the reads correct. ``rtl/ldctl/gen_order.py`` generates them by a search over
+  a cycle model of this schedule for unpacked blocks. ``gen_order.py
+  rtl/ldctl/sfec_order_pkg.sv --cycles BG ROWS ITERATIONS`` prints the model's count
+  for the committed tables, from the first read of a block (cycle 0) up to and
+  including its last write decision, and ``--no-bypass`` gives the count that release
+  1.0's rule would need.
 - Early termination. The core reports a verdict per layer and segment, and a
   segment passes an iteration when all its own rows passed. At the end of an
   iteration the scheduler drains the pipeline when it is the last iteration or a
@@ -556,7 +571,17 @@ The write path is counted from the cycle w of the write decision:
 - In w + 2 Q and the row record of its slot give the new A = Q + R, registered in
   w + 3.
 - In w + 5 the A rotated back by Z − s is written to the bank, with write enables
-  per 32-lane group for the segments that take the row.
+  per 32-lane group for the segments that take the row. A bank read from w + 6 on
+  sees it, which is a read issued in w + 5 or later.
+
+The new A of a write decision is also kept unrotated, in the frame of the writing
+row, from w + 3 to w + 6 (the update's output register and three more registers, the
+write bypass). A bypassed read issued in t = w + 1 to w + 4 takes it in t + 2 in
+place of the bank data, from the register of age t − w − 1, and the forward shifter
+rotates it by (s_r − s_w) mod Z, which gives exactly what a bank read of the written
+value would give. The bypass costs three registers of Lanes × 8 bits and a 4:1 and a
+2:1 selection in front of the shifter. Hard decisions never take it, since read-outs
+start after the drain.
 
 - Shifter (``sfec_ldcore_shifter``). It makes two full-width rotations, by s and by
   s + Lanes − Z, and a per-lane choice by comparing the lane's position in its

@@ -76,6 +76,8 @@ module sfec_ldcore
   logic [ShiftWidth-1:0] read_far_1;
   logic [ShiftWidth-1:0] read_limit_1;
   logic read_bank_1;
+  logic read_bypass_1;
+  logic [BypassWidth-1:0] read_source_1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -101,14 +103,31 @@ module sfec_ldcore
     read_far_1         <= eng.rd_shift + wrap_offset;
     read_limit_1       <= eng.z - eng.rd_shift;
     read_bank_1        <= eng.decode_bank;
+    read_bypass_1      <= eng.rd_bypass;
+    read_source_1      <= eng.rd_source;
     read_tag_2         <= read_tag_1;
     read_tag_3         <= read_tag_2;
   end
 
   app_t [Lanes-1:0] read_app;
   app_t [Lanes-1:0] rotated_app;
+  app_t [Lanes-1:0] update_app;
+  app_t [BypassDepth-1:1][Lanes-1:0] bypass_held;
+  app_t [Lanes-1:0] bypass_app;
 
-  assign read_app = bank_read_data[read_bank_1];
+  // WRITE BYPASS
+  // The new A of the last four write decisions, unrotated, until the bank holds it. A read
+  // that names one of them takes it in place of the bank data, and its shift is the
+  // difference of the two rows' shifts.
+  always_ff @(posedge clk) begin
+    bypass_held[1] <= update_app;
+    for (int unsigned age = 2; age < BypassDepth; age++) begin
+      bypass_held[age] <= bypass_held[age-1];
+    end
+  end
+
+  assign bypass_app = (read_source_1 == '0) ? update_app : bypass_held[read_source_1];
+  assign read_app = read_bypass_1 ? bypass_app : bank_read_data[read_bank_1];
 
   sfec_ldcore_shifter #(
       .Lanes(Lanes),
@@ -277,8 +296,6 @@ module sfec_ldcore
     write_tag_3          <= write_tag_2;
     write_tag_4          <= write_tag_3;
   end
-
-  app_t [Lanes-1:0] update_app;
 
   sfec_ldcore_update #(
       .Lanes(Lanes)

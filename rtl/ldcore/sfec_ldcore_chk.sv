@@ -11,6 +11,8 @@ module sfec_ldcore_chk
     input logic                   rd_valid,
     input logic                   rd_readout,
     input logic [ColumnWidth-1:0] rd_column,
+    input logic                   rd_bypass,
+    input logic [BypassWidth-1:0] rd_source,
     input logic                   wr_valid,
     input logic [ColumnWidth-1:0] wr_column,
     input logic                   hd_valid,
@@ -19,8 +21,8 @@ module sfec_ldcore_chk
 );
 
   // A write reaches the bank four cycles after its command, so a read of the same column
-  // must come at least five cycles later.
-  localparam int unsigned WriteWindow = 5;
+  // must come at least five cycles later or take the value from the write path.
+  localparam int unsigned WriteWindow = BypassDepth + 1;
 
   logic [WriteWindow-2:0] recent_valid;
   logic [WriteWindow-2:0][ColumnWidth-1:0] recent_column;
@@ -66,8 +68,14 @@ module sfec_ldcore_chk
   end
 
   a_read_after_write_window :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> !window_hit)
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && !rd_bypass |-> !window_hit)
   else $error("read of a column whose write has not reached the bank");
+
+  a_bypass_names_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid && rd_bypass |-> !rd_readout && recent_valid[rd_source] &&
+      (recent_column[rd_source] == rd_column))
+  else $error("bypassed read names no write of its column in the window");
 
   a_read_of_pending_column :
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> !outstanding[rd_column])
@@ -103,6 +111,8 @@ bind sfec_ldcore sfec_ldcore_chk u_ldcore_chk (
     .rd_valid   (eng.rd_valid),
     .rd_readout (eng.rd_readout),
     .rd_column  (eng.rd_column),
+    .rd_bypass  (eng.rd_bypass),
+    .rd_source  (eng.rd_source),
     .wr_valid   (eng.wr_valid),
     .wr_column  (eng.wr_column),
     .hd_valid   (eng.hd_valid),

@@ -3,13 +3,17 @@
 
 import argparse
 import random
+import re
+
+import pathlib
 
 import numpy as np
 from py3gpp.nrLDPCEncode import _load_basegraph
 
 MAX_DEGREE = 19
 READ_TO_WRITE = 5  # decision cycles from a layer's last read to its first write
-WRITE_TO_READ = 5  # decision cycles from a write to a read of the same column
+WRITE_TO_READ = 5  # decision cycles from a write to a read of the same column from the bank
+BYPASS_TO_READ = 1  # the same for a read that takes the value from the write path
 SLOTS = 3
 
 
@@ -18,8 +22,12 @@ def base_graph_rows(bg):
     return [[c for c in range(matrix.shape[1]) if matrix[r, c] >= 0] for r in range(matrix.shape[0])]
 
 
-def schedule_cycles(rows, reads, writes, num_rows, iterations):
-    """Cycle model of the engine scheduler: returns the decision cycle of the last write."""
+def schedule_cycles(rows, reads, writes, num_rows, iterations, write_to_read=BYPASS_TO_READ):
+    """Cycle model of the engine scheduler for one unpacked block.
+
+    The first read is issued in cycle 0. Returns the number of cycles up to and including the
+    last write decision.
+    """
     visible = {}
     slot_free = [0] * SLOTS
     read_time = 0
@@ -35,7 +43,7 @@ def schedule_cycles(rows, reads, writes, num_rows, iterations):
                 read_time += 1
             write_time = max(write_time + 1, read_time - 1 + READ_TO_WRITE)
             for column in writes[row]:
-                visible[column] = write_time + WRITE_TO_READ
+                visible[column] = write_time + write_to_read
                 write_time += 1
             slot_free[slot] = write_time
             layer += 1
@@ -83,6 +91,25 @@ def improve(rows, reads, writes, targets, rounds, seed):
     return best
 
 
+def read_package(path, prefix):
+    """Read orders and write orders of one base graph back from a generated package."""
+    text = pathlib.Path(path).read_text(encoding="ascii")
+    tables = {}
+    for name in ("ReadEntry", "WritePosition"):
+        body = re.search(prefix + name + r"\[\d+\]\[\d+\] = '\{(.*?)\n  \};", text, re.S).group(1)
+        tables[name] = [[int(v) for v in row.split(",")] for row in re.findall(r"'\{([^{}]*)\}", body)]
+    rows = base_graph_rows(1 if prefix == "Bg1" else 2)
+    reads, writes = [], []
+    for columns, entries, positions in zip(rows, tables["ReadEntry"], tables["WritePosition"]):
+        read = [columns[e] for e in entries[:len(columns)]]
+        write = [None] * len(columns)
+        for column, position in zip(read, positions[:len(columns)]):
+            write[position] = column
+        reads.append(read)
+        writes.append(write)
+    return rows, reads, writes
+
+
 def emit_table(name, width, entries, comment):
     lines = [f"  // {comment}",
              f"  localparam logic [{width - 1}:0] {name}[{len(entries)}][{MAX_DEGREE}] = '{{"]
@@ -97,9 +124,20 @@ def emit_table(name, width, entries, comment):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("output")
-    parser.add_argument("--rounds", type=int, default=20000)
+    parser.add_argument("output", help="package to write, or to read with --cycles")
+    parser.add_argument("--rounds", type=int, default=60000)
+    parser.add_argument("--cycles", nargs=3, type=int, metavar=("BG", "ROWS", "ITERATIONS"),
+                        help="print the cycle model's count for the orders of an existing package")
+    parser.add_argument("--no-bypass", action="store_true",
+                        help="with --cycles, every read waits for the bank")
     args = parser.parse_args()
+
+    if args.cycles:
+        bg, num_rows, iterations = args.cycles
+        rows, reads, writes = read_package(args.output, f"Bg{bg}")
+        distance = WRITE_TO_READ if args.no_bypass else BYPASS_TO_READ
+        print(schedule_cycles(rows, reads, writes, num_rows, iterations, distance))
+        return
 
     sections = []
     report = []

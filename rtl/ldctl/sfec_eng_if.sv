@@ -21,7 +21,7 @@ interface sfec_eng_if
   // CIRCULANT READ
   logic                         rd_valid;
   logic       [ColumnWidth-1:0] rd_column;
-  logic       [ ShiftWidth-1:0] rd_shift;
+  logic       [ ShiftWidth-1:0] rd_shift;  // rotation of the value read
   logic       [  SlotWidth-1:0] rd_slot;
   logic       [DegreeWidth-1:0] rd_index;
   logic       [   RowWidth-1:0] rd_row;
@@ -29,6 +29,8 @@ interface sfec_eng_if
   logic                         rd_last;  // last circulant of the layer
   logic                         rd_fresh;  // first iteration, old messages are zero
   logic                         rd_readout;  // hard-decision read, no update
+  logic                         rd_bypass;  // value of a write not yet in the bank
+  logic       [BypassWidth-1:0] rd_source;  // that write's age, 0 for the cycle before
 
   // CIRCULANT WRITE-BACK
   logic                         wr_valid;
@@ -65,6 +67,8 @@ interface sfec_eng_if
       output rd_last,
       output rd_fresh,
       output rd_readout,
+      output rd_bypass,
+      output rd_source,
       output wr_valid,
       output wr_column,
       output wr_shift,
@@ -98,6 +102,8 @@ interface sfec_eng_if
       input rd_last,
       input rd_fresh,
       input rd_readout,
+      input rd_bypass,
+      input rd_source,
       input wr_valid,
       input wr_column,
       input wr_shift,
@@ -131,6 +137,8 @@ interface sfec_eng_if
       input rd_last,
       input rd_fresh,
       input rd_readout,
+      input rd_bypass,
+      input rd_source,
       input wr_valid,
       input wr_column,
       input wr_shift,

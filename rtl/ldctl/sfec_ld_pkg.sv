@@ -12,6 +12,12 @@ package sfec_ld_pkg;
   localparam int unsigned ShiftWidth = ZWidth;
   localparam int unsigned InfoColumnWidth = $clog2(Bg1InfoColumns);
 
+  // WRITE BYPASS
+  // A write decision reaches the bank five cycles later. Reads in between take the new value
+  // from the core's write path instead.
+  localparam int unsigned BypassDepth = 4;
+  localparam int unsigned BypassWidth = $clog2(BypassDepth);
+
   // BANKS AND SEGMENTS
   localparam int unsigned NumBanks = 2;
   localparam int unsigned MaxSegments = 4;

@@ -54,7 +54,14 @@ module sfec_ldctl_chk
     input logic        [ NumEngines-1:0]                     selecting,
     input logic        [ NumEngines-1:0][   MaxSegments-1:0] candidates,
     input logic        [ NumEngines-1:0][   MaxSegments-1:0] segment_room,
-    input logic        [ NumEngines-1:0][  SegmentWidth-1:0] readout_segment
+    input logic        [ NumEngines-1:0][  SegmentWidth-1:0] readout_segment,
+    // WRITE BYPASS
+    input logic        [ NumEngines-1:0]                     rd_valid,
+    input logic        [ NumEngines-1:0]                     rd_bypass,
+    input logic        [ NumEngines-1:0][   BypassWidth-1:0] rd_source,
+    input logic        [ NumEngines-1:0]                     wr_valid,
+    input logic        [ NumEngines-1:0][   MaxSegments-1:0] wr_segments,
+    input logic        [ NumEngines-1:0][   MaxSegments-1:0] active
 );
 
   // LOWEST FREE CANDIDATE
@@ -68,6 +75,18 @@ module sfec_ldctl_chk
           lowest_free[engine] = '0;
           lowest_free[engine][segment] = 1'b1;
         end
+      end
+    end
+  end
+
+  // WRITE SEGMENTS OF THE BYPASS WINDOW
+  logic [NumEngines-1:0][BypassDepth-1:0][MaxSegments-1:0] window_segments;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned engine = 0; engine < NumEngines; engine++) begin
+      window_segments[engine][0] <= wr_valid[engine] ? wr_segments[engine] : '0;
+      for (int unsigned age = 1; age < BypassDepth; age++) begin
+        window_segments[engine][age] <= window_segments[engine][age-1];
       end
     end
   end
@@ -193,6 +212,13 @@ module sfec_ldctl_chk
     ))))
     else $error("more blocks queued than lane quarters held");
 
+    // A segment that skips the writing row keeps its bank value, so a bypass must not be used.
+    a_bypass_whole_group :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rd_valid[engine] && rd_bypass[engine] |->
+        window_segments[engine][rd_source[engine]] == active[engine])
+    else $error("bypassed read of a write that skipped a running segment");
+
     a_reported_iterations :
     assert property (@(posedge clk) disable iff (!rst_n)
         hd_valid[engine] && hd_eop[engine] |-> (hd_iterations[engine] != '0) &&
@@ -249,5 +275,11 @@ bind sfec_ldctl sfec_ldctl_chk u_ldctl_chk (
     .selecting({u_engine1.u_sched.selecting, u_engine0.u_sched.selecting}),
     .candidates({u_engine1.u_sched.candidates, u_engine0.u_sched.candidates}),
     .segment_room({u_engine1.segment_room, u_engine0.segment_room}),
-    .readout_segment({u_engine1.readout_segment, u_engine0.readout_segment})
+    .readout_segment({u_engine1.readout_segment, u_engine0.readout_segment}),
+    .rd_valid({eng1.rd_valid, eng0.rd_valid}),
+    .rd_bypass({eng1.rd_bypass, eng0.rd_bypass}),
+    .rd_source({eng1.rd_source, eng0.rd_source}),
+    .wr_valid({eng1.wr_valid, eng0.wr_valid}),
+    .wr_segments({eng1.wr_segments, eng0.wr_segments}),
+    .active({u_engine1.u_sched.active, u_engine0.u_sched.active})
 );

@@ -72,6 +72,8 @@ module sfec_ldctl_engine
       .rd_last          (eng.rd_last),
       .rd_fresh         (eng.rd_fresh),
       .rd_readout       (eng.rd_readout),
+      .rd_bypass        (eng.rd_bypass),
+      .rd_source        (eng.rd_source),
       .wr_valid         (eng.wr_valid),
       .wr_column        (eng.wr_column),
       .wr_shift         (eng.wr_shift),

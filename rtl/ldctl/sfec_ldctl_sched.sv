@@ -27,6 +27,8 @@ module sfec_ldctl_sched
     output logic                          rd_last,
     output logic                          rd_fresh,
     output logic                          rd_readout,
+    output logic                          rd_bypass,
+    output logic       [ BypassWidth-1:0] rd_source,
     // CIRCULANT WRITE-BACK
     output logic                          wr_valid,
     output logic       [ ColumnWidth-1:0] wr_column,
@@ -58,7 +60,6 @@ module sfec_ldctl_sched
     output logic                          working
 );
 
-  localparam int unsigned WriteToReadStages = 4;
   localparam int unsigned ReadToWriteStages = 4;
   localparam logic [IterWidth-1:0] FirstIteration = 1;
 
@@ -76,6 +77,12 @@ module sfec_ldctl_sched
     logic [ShiftWidth-1:0]  shift;
     logic [DegreeWidth-1:0] index;
   } side_entry_t;
+
+  typedef struct packed {
+    logic                   whole;   // every running segment takes the row
+    logic [ColumnWidth-1:0] column;
+    logic [ShiftWidth-1:0]  shift;   // Z - s of the writing row
+  } recent_t;
 
   sched_state_e                   state;
 
@@ -156,16 +163,50 @@ module sfec_ldctl_sched
   end
 
   // SCOREBOARD AND SLOTS
+  // A column is pending from its read to its write decision. For the next four cycles the
+  // bank still holds the old value, and a read of the column takes the new one from the core
+  // or waits.
   logic [MaxColumns-1:0] pending;
   logic [NumSlots-1:0] slot_busy;
   logic [NumSlots-1:0] slot_writable;
   logic [NumSlots-1:0][DegreeWidth-1:0] slot_degree;
   logic [NumSlots-1:0][RowWidth-1:0] slot_row;
   side_entry_t [NumSlots-1:0][MaxDegree-1:0] side;
+  recent_t [BypassDepth-1:0] recent;
+  logic [BypassDepth-1:0] recent_hit;
+  logic [BypassDepth-1:0] recent_valid;
+  logic window_hit;
+  logic bypass;
+  logic [BypassWidth-1:0] bypass_source;
+  logic [ShiftWidth:0] bypass_sum;
+  logic [ShiftWidth-1:0] bypass_shift;
   logic issue;
 
+  // Window lookup
+  // A column has at most one write in the window, because its next read waits for that write
+  // and the row of that read writes at least five cycles later.
+  always_comb begin
+    window_hit    = 1'b0;
+    bypass        = 1'b0;
+    bypass_source = '0;
+    bypass_sum    = '0;
+    for (int unsigned age = 0; age < BypassDepth; age++) begin
+      recent_hit[age] = recent_valid[age] && (recent[age].column == head.column);
+      if (recent_hit[age]) begin
+        window_hit    = 1'b1;
+        bypass        = recent[age].whole;
+        bypass_source = BypassWidth'(age);
+        bypass_sum    = {1'b0, head.shift} + {1'b0, recent[age].shift};
+      end
+    end
+  end
+
+  // Rotation from the writing row's frame to the reading row's, (s_read - s_write) mod Z
+  assign bypass_shift = (bypass_sum >= {1'b0, z}) ? ShiftWidth'(bypass_sum - {1'b0, z}) :
+      ShiftWidth'(bypass_sum);
+
   assign issue = (state == SCHED_DECODE) && gen_valid && !pending[head.column] &&
-      !(head.first && slot_busy[head.slot]);
+      !(window_hit && !bypass) && !(head.first && slot_busy[head.slot]);
   assign gen_ready = issue;
 
   // WRITE SEQUENCE
@@ -202,32 +243,41 @@ module sfec_ldctl_sched
     end
   end
 
-  // Each delay line covers the write pipeline of the core, so that a column is released
-  // only when a read issued next sees the written value, and a layer's writes start only
+  // The delay line covers the read pipeline of the core, so that a layer's writes start only
   // when its finalized row is in the core.
-  logic [WriteToReadStages-1:0] clear_valid_line;
-  logic [WriteToReadStages-1:0][ColumnWidth-1:0] clear_column_line;
   logic [ReadToWriteStages-1:0] ready_valid_line;
   logic [ReadToWriteStages-1:0][SlotWidth-1:0] ready_slot_line;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      clear_valid_line <= '0;
       ready_valid_line <= '0;
     end else begin
-      clear_valid_line <= {clear_valid_line[WriteToReadStages-2:0], write};
       ready_valid_line <= {ready_valid_line[ReadToWriteStages-2:0], issue && head.last};
     end
   end
 
   always_ff @(posedge clk) begin
-    clear_column_line[0] <= write_entry.column;
-    ready_slot_line[0]   <= head.slot;
-    for (int unsigned stage = 1; stage < WriteToReadStages; stage++) begin
-      clear_column_line[stage] <= clear_column_line[stage-1];
-    end
+    ready_slot_line[0] <= head.slot;
     for (int unsigned stage = 1; stage < ReadToWriteStages; stage++) begin
       ready_slot_line[stage] <= ready_slot_line[stage-1];
+    end
+  end
+
+  // Write window
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      recent_valid <= '0;
+    end else begin
+      recent_valid <= {recent_valid[BypassDepth-2:0], write};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    recent[0].whole  <= (write_segments == active);
+    recent[0].column <= write_entry.column;
+    recent[0].shift  <= write_entry.shift;
+    for (int unsigned age = 1; age < BypassDepth; age++) begin
+      recent[age] <= recent[age-1];
     end
   end
 
@@ -237,8 +287,8 @@ module sfec_ldctl_sched
       slot_busy     <= '0;
       slot_writable <= '0;
     end else begin
-      if (clear_valid_line[WriteToReadStages-1]) begin
-        pending[clear_column_line[WriteToReadStages-1]] <= 1'b0;
+      if (write) begin
+        pending[write_entry.column] <= 1'b0;
       end
       if (issue) begin
         pending[head.column] <= 1'b1;
@@ -284,7 +334,7 @@ module sfec_ldctl_sched
 
   always_ff @(posedge clk) begin
     rd_column   <= readout_issue ? readout_column : head.column;
-    rd_shift    <= head.shift;
+    rd_shift    <= bypass ? bypass_shift : head.shift;
     rd_slot     <= head.slot;
     rd_index    <= head.index;
     rd_row      <= head.row;
@@ -292,6 +342,8 @@ module sfec_ldctl_sched
     rd_last     <= head.last;
     rd_fresh    <= (head.iteration == FirstIteration);
     rd_readout  <= readout_issue;
+    rd_bypass   <= issue && bypass;
+    rd_source   <= bypass_source;
     wr_column   <= write_entry.column;
     wr_shift    <= write_entry.shift;
     wr_slot     <= write_slot;
@@ -390,7 +442,8 @@ module sfec_ldctl_sched
   end
 
   assign pause = issue && head.iteration_last && ((head.iteration == max_iter) || (|may_stop));
-  assign drained = (pending == '0) && (slot_busy == '0) && (verdict_iteration == drain_iteration);
+  assign drained = (pending == '0) && (recent_valid == '0) && (slot_busy == '0) &&
+      (verdict_iteration == drain_iteration);
   assign final_iteration = (drain_iteration == max_iter);
   assign readout_last = (readout_left <= KWidth'(z));
   assign readout_issue = (state == SCHED_READOUT);
