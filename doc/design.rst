@@ -1290,7 +1290,7 @@ and each is measured by the make target given with it.
      - Measured
      - Run
    * - Engine cycles per block and per iteration in the throughput run (Targets)
-     - 824 and 103
+     - 756 and 94.5, against 824 and 103 before the write bypass
      - ``make test-top-throughput``
    * - DMA read slots held at once at the top level
      - 32 (descriptor fetch 4, LDPC LLRs 8, HARQ 13, encode payload 1, polar LLRs 6
@@ -1320,6 +1320,51 @@ and each is measured by the make target given with it.
 
 The test ``gate`` on the RTL of the reduced top is reported with the gate-level runs
 in the verification notes (Gate-level tests).
+
+Engine cycles an iteration
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The table gives engine cycles an iteration for unpacked BG1 blocks at Z = 384 with
+8 iterations, from the first read of a block to its last write decision, divided by 8.
+The cycle model is ``gen_order.py --cycles``, with ``--no-bypass`` for the five-cycle
+rule of release 1.0. Every decode of ``make test-top-throughput`` (five rows) and of
+``make test-top-cycles-46`` (46 rows) takes exactly the model's count with the bypass
+on the current tables. Release 1.0 measured 103 and 412 with ``make
+test-top-throughput`` and with its case replaced, as busy cycles a block over 8, which
+include the fill, the drain and the read-out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Release 1.0, busy cycles
+     - Model, release 1.0 tables, five cycles
+     - Model, release 1.0 tables, bypass
+     - Model, current tables, five cycles
+     - Model and RTL, current tables, bypass
+   * - 5
+     - 103
+     - 97.8 (782)
+     - 87.3 (698)
+     - 100.9 (807)
+     - 85.4 (683)
+   * - 46
+     - 412
+     - 407.1 (3,257)
+     - 339.1 (2,713)
+     - 443.6 (3,549)
+     - 337.1 (2,697)
+
+The current tables were searched for the bypass, so they lose more than the release
+1.0 tables would under the old rule. BG2 gains too, from 470 to 339 cycles for four
+rows and from 2,660 to 1,928 for 42 rows, both over 8 iterations. These figures are
+of one circulant a cycle. Rows 20 to 45 hold 128 of the 316 circulants of BG1, so
+the pairs planned for release 1.1 would shorten only the 46-row case.
+
+The model once let a row's first write wait one cycle more than the RTL does, when the
+row's writes queued behind those of the row before. It is corrected, and the tables
+were searched again with it. The measured spans showed the difference, 2,857 cycles
+against the model's 3,019 for 46 rows, before the correction.
 
 Synthesis and layout results
 ----------------------------
@@ -1375,15 +1420,15 @@ Synthesis and timing. The worst slack is taken after the electrical repair of
      - 15,112
      - +114.6 ps
      - ``make synth SFEC_TOP=sfec_dma_read``
-   * - ``sfec_ldctl``, 384 lanes
-     - 190,449
-     - 25,345
-     - +802 ps
+   * - ``sfec_ldctl``, 384 lanes, with the write bypass
+     - 193,078
+     - 25,576
+     - +801.9 ps
      - ``make synth SFEC_TOP=sfec_ldctl``
-   * - ``sfec_ldcore``, 384 lanes
-     - 659,688
-     - 175,224
-     - +177.8 ps
+   * - ``sfec_ldcore``, 384 lanes, with the write bypass
+     - 689,491
+     - 178,231
+     - +226.2 ps
      - ``make synth SFEC_TOP=sfec_ldcore``
    * - ``sfec_ldenc``, with the linear buffers and the beat FIFO in RAM groups
      - 122,967
@@ -1437,8 +1482,13 @@ Synthesis and timing. The worst slack is taken after the electrical repair of
   register (the Q buffer read address), so it has half a cycle less the port budget.
   Inside the top it starts at a register of ``sfec_ldctl``. Paths from registers into
   the falling-edge registers of the banks, the store and the Q buffer have at least
-  +965 ps, and the paths out of them at least +1,203 ps (+1,026 and +1,203 ps at 32
-  lanes). The 384-lane run took 43 minutes and 3.1 GB.
+  +987.8 ps, and the paths out of them at least +1,202.7 ps. The bypass selection in
+  front of the read shifter leaves +2,237.3 ps, from the registered read age through
+  the selection and the shifter's early stages. The 384-lane run with the write bypass
+  took 30 minutes of Yosys at 3.1 GB. Before the bypass the unit had 659,688 cells,
+  175,224 um2 and +177.8 ps on the same port path, and ``sfec_ldctl`` 190,449 cells
+  and +802 ps. The scheduler's worst path between registers now ends at the bypass
+  shift of the read command, with +1,752.1 ps.
 - The output buffer of ``sfec_ldctl`` is built from flops (eight arrays of 96 x 22),
   which adds about 100,000 cells and 11,000 um2 to the unit.
 - The three ``sfec_pscl`` builds have their worst path at an output port, from the

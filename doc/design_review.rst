@@ -8,7 +8,8 @@ review of the HARQ read-ahead and batched write-back three (H-1 to H-3), and a r
 of the early block command and the read-ahead across jobs one more (H-4), and a
 review of the quartered output buffer of the LDPC engines four low ones (O-1 to O-4),
 besides the specification gaps it listed, which the design specification now closes. The table
-keeps each case, its severity, the fix, and the test or run that covers it.
+keeps each case, its severity, the fix, and the test or run that covers it. The review of the
+orthogonal row pairs of BG1 is in its own section below.
 Tests named ``test-top-*`` are top-level tests (``make test``).
 
 .. list-table::
@@ -208,3 +209,62 @@ Tests named ``test-top-*`` are top-level tests (``make test``).
      - The specification states the copy, and the test now reaches the case.
      - ``test-ldcore`` (a bank loads while four committed blocks wait, tags varied in
        every field)
+
+Review of the orthogonal row pairs
+----------------------------------
+
+The plan to process BG1 rows 20 to 45 as 13 pairs of orthogonal rows was reviewed by
+one reviewer who had no part in it, with the requirements, the plan and the design
+notes of ``sfec_ldctl`` and ``sfec_ldcore``, and checked in a cycle model of the
+scheduler taken from the order generator. It found no wrong result, hazard or storage
+conflict, and three faults in the budget. The write-path bypass is built. The pairs
+themselves are not built yet (README, Known issues), so the rows below name what
+covers the bypass and leave the pairs open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P-1
+     - A full 46-row BG1 block at Z = 384. With a pair sharing one layer slot and one
+       circulant a cycle, every read and write decision of rows 20 to 45 falls in the
+       same cycle as before (410 cycles an iteration in the cycle model either way).
+       The stalls there are waits on the chains through columns 0 and 1, on the single
+       write port, and on columns shared at some pair boundaries, such as (24, 25) to
+       (26, 27) through columns 4 and 6, because a read could follow its column's write
+       decision only five cycles later.
+     - high
+     - A write-path bypass lets a read follow its column's write decision by one cycle.
+       It serves every row of both base graphs and is used only when every running
+       segment of the group takes the writing row. Pairs issued two circulants a cycle
+       with a second datapath follow on top of it (not built).
+     - ``test-top-cycles-46`` and ``test-top-throughput`` (every decode's cycles equal
+       the cycle model's), ``test-ldcore`` (bypassed reads at every distance)
+   * - P-2
+     - Rows 20 to 45 hold 128 circulants, not 127.
+     - low
+     - Corrected in the plan.
+     - none needed
+   * - P-3
+     - Two reads and two writes a cycle for pairs, without a shorter loop, give about
+       390 to 400 cycles an iteration against 410, not no gain.
+     - low
+     - The bypass is part of the change. The design notes give the cycle model's
+       figures for one circulant a cycle with and without the bypass. The figures for
+       two circulants a cycle come with the pairs.
+     - design notes (Measured results)
+
+The fixed plan adds cases that the tests must reach. A read in a packed group where one
+segment skips the writing row waits for the bank (``test-ldcore``, 477 such reads in
+its first run, and the cover point ``c_bypass_refused``). A bypassed read of row 0
+from the write of the last row of the iteration before is counted in every run of
+``test-ldcore``. The cases of pairs (two reads or writes of one cycle in one column
+set, a block whose last pair holds row a alone, early termination in an iteration that
+ends with a pair, reset and an AXI error in a packed decode that runs pairs) wait for
+the pairs.
+

@@ -506,6 +506,26 @@ Three invariants of the block are checked in every top-level test:
 - A HARQ process is never read while a write to it is outstanding. ``AxiMonitor``,
   ``sfec_top_chk``, ``sfec_dma_chk`` and ``sfec_harq_chk`` each check it.
 
+Decode spans
+~~~~~~~~~~~~
+
+The top-level build binds a probe into ``sfec_ldctl`` (``dv/tb/sfec_probe_span.sv``)
+that watches both engine ports. For each decode it measures the span from the first
+decode read (``rd_valid`` without ``rd_readout``) to the last write decision
+(``wr_valid``) before the next read-out, both cycles included, and hands it to the
+harness with the bank's Z and packing. Both valids leave the scheduler with the same
+delay, so the span equals the count of the scheduler's cycle model when the RTL
+follows that model. The make target runs ``rtl/ldctl/gen_order.py
+rtl/ldctl/sfec_order_pkg.sv --cycles 1 ROWS 8`` when the test starts and passes the
+count as ``+span_model``, which ties it to the committed order tables.
+
+``test-top-throughput`` (five rows) and ``test-top-cycles-46`` (all 46 rows) print the
+engine cycles an iteration (the span over 8) beside the model's figure. They fail
+unless every job has the graph, rows and iterations that the count was taken for,
+every decode holds one unpacked block at the case's Z, there is one span a block,
+and each span equals the count. The reduced and gate-level builds link the same
+harness without the probe, and none of their tests reads the spans.
+
 Unit testbenches
 ----------------
 
@@ -576,6 +596,16 @@ Unit testbenches
        7001. The 384-lane run covers Z from 2 to 384 on both graphs. Each block comes
        back once and ``blocks_done`` pulses once per block. A fourth run of 24 BG1
        blocks at Z = 384 reports the engine's cycles per block and per iteration.
+       A monitor on both engine ports checks that every bypassed read names a write of
+       its own column made exactly ``rd_source`` + 1 cycles earlier and taken by every
+       segment still running, with ``rd_shift`` equal to (s_r − s_w) mod Z, and that every
+       other decode read comes at least five cycles after the write of its column. Each
+       write must update exactly the running segments that have its row, where a
+       segment runs until its block has done the model's iteration count. Every run
+       prints its bypassed reads by distance for Z = 2, Z = 384, packed two and packed
+       four, the reads held back by a row that a running segment lacks and the bypasses
+       from the last row of an iteration into row 0, and fails when a count that its
+       cases are built to reach is zero.
    * - ``test-pscl``
      - ``sfec_pscl`` in a C++ harness, codewords from ``dv/unit/pscl/cases.py``
      - every output bit, ``out_last`` and the summary fields against the model's list
@@ -686,11 +716,13 @@ order) of ``sfec_chk_ring_order``.
        segment whose lane quarters are free, claims only of free lane quarters,
        read-out columns only into the claimed quarters and never into a draining one,
        commit or discard only after the CRC verdict, no commit lost at a full output
-       queue, and no more queued blocks than quarters held
+       queue, no more queued blocks than quarters held, and a bypassed read only of a
+       write that every running segment of the group took
    * - ``sfec_ldcore_chk``
-     - no read of a column until five cycles after its write command or while its write
-       is pending, every write preceded by a read of its column, no load into the bank
-       being decoded, engine controls known
+     - no bank read of a column until five cycles after its write command or while its
+       write is pending, a bypassed read only of a write of its own column made one to
+       four cycles before it, at the age the read names, every write preceded by a read
+       of its column, no load into the bank being decoded, engine controls known
    * - ``sfec_ldenc_chk``
      - ports quiet in reset, the loader, parity stage and serializer never on one
        codeword bank, a linear buffer written only while empty and read only while
@@ -853,7 +885,10 @@ The first draw gave 30 rows: two for the common blocks, four each for ``sfec_hos
 ``sfec_ldcore``, half of them in control logic. Later draws added four rows each, two
 in control logic, for ``sfec_harq`` (M31 to M34), ``sfec_ldenc`` (M35 to M38), the
 encode side of ``sfec_tbcrc`` (M39 to M42, drawn with ``--files``), ``sfec_pfront``
-(M43 to M46), ``sfec_pscl`` (M47 to M50) and ``sfec_penc`` (M51 to M54).
+(M43 to M46), ``sfec_pscl`` (M47 to M50) and ``sfec_penc`` (M51 to M54). M57 to
+M61 were drawn with ``--since`` over the lines that the write bypass added or changed,
+four in ``sfec_ldctl`` (two in control logic) and the one line with an operator in
+``sfec_ldcore``.
 ``dv/mutants/results.tsv`` records the verdict of each row from its last run.
 
 M55 was placed by hand, unlike the rows drawn with ``shuf``, to show that the stall
@@ -1041,6 +1076,13 @@ bounded proof (BMC) covers only traces of its depth from reset.
        pack register. Before the proof, yosys checks in both copies that the pack
        register feeds only itself and ``pack_data``.
      - proved (k-induction, depth 2), both copies
+   * - ``formal-m57``
+     - ``sfec_ldctl_sched`` with its generator, beside its copy with planted fault M57,
+       both started in one state and reset, under free block commands, verdicts and
+       read-out room
+     - Every register of the two copies but the valid bits of the write window is equal
+       in every cycle, and the valid bits are equal from the fourth cycle after a reset.
+     - proved (k-induction, depth 6)
 
 The HARQ environment of ``formal-harq`` follows the interface rules of the planner
 and rate recovery: the planner sets skip and abort together and keeps them set for
@@ -1106,6 +1148,20 @@ unobservable:
   induction helpers gave no result in 10 minutes with yices, bitwuzla, boolector or
   PDR after signal correspondence. ``dv/formal/planted_copy.py`` writes the faulty
   copy from the row of ``dv/mutants/mutants.tsv``.
+
+Planted fault M57 in ``sfec_ldctl_sched`` also survives its test and is shown to be
+unobservable. It resets the valid bits of the bypass window to ones, so for four cycles
+after a reset the window names writes that were never made. No read is issued in those
+cycles, because the generator's queue fills at least six cycles after a block is taken,
+and no drain is checked, so the bits are never read before writes decided since the
+reset have replaced them. eqy cannot show this, because its induction starts from
+states that no reset precedes, where a drain check reads the bits. ``formal-m57``
+builds a miter of the scheduler and its faulty copy in one elaboration, starts both in
+the same state during a reset and compares the whole register state, written out in
+the wrapper, in every cycle. A table read past its end is undefined in the proof, so
+``setundef -zero`` gives both copies the same value there, as the same logic would. The
+proof took 8 min 51 s (14.8 processor-minutes) on a loaded machine. With the copy of
+M59 in place of M57, the same job fails at step 1.
 
 Coverage
 --------
@@ -1174,6 +1230,11 @@ DMA read side and of the list decoder are also bound into the ``test-dma`` and
      - the engine starts a group of two packed blocks
    * - ``c_pack_four``
      - the engine starts a group of four packed blocks
+   * - ``c_bypass_distance1`` to ``c_bypass_distance4``
+     - the scheduler issues a bypassed read one, two, three and four cycles after the
+       write decision of its column
+   * - ``c_bypass_refused``
+     - a read waits on a write in the bypass window that skipped a running segment
    * - ``c_polar_repeat``, ``c_polar_puncture``, ``c_polar_shorten``
      - a polar code is built with repetition, puncturing or shortening
    * - ``c_polar_pc_weighted``, ``c_polar_pc_unweighted``
@@ -1305,8 +1366,13 @@ Test targets
        doorbell batches, ``mix-2`` without interrupts
    * - ``test-top-throughput``
      - 200 BG1 blocks at Z = 384, five rows, Qm = 4, eight iterations, first
-       transmissions with write-back, 200-cycle read latency. It fails below 4.0 Gb/s
-       or below 85% busy on either engine.
+       transmissions with write-back, 200-cycle read latency. It fails below 4.0 Gb/s,
+       below 85% busy on either engine, or when a decode span differs from the cycle
+       model's count (Decode spans).
+   * - ``test-top-cycles-46``
+     - 32 BG1 blocks at Z = 384 with E = 66Z, so that all 46 rows run, Qm = 4, eight
+       iterations, early termination off. Every decode span must equal the cycle
+       model's count (Decode spans).
    * - ``test-top-throughput-stall``
      - the same 200 blocks with WREADY and BVALID random at 0.5, write latency 10 to
        200, and three windows of 12,000 cycles with WREADY low. It fails when the busy
@@ -1778,6 +1844,10 @@ its test. ``dv/mutants/results.tsv`` holds the verdicts summarized below.
      - ``sfec_host``
      - ``formal-host_fetch``
      - caught by the progress assertion
+   * - M57 to M61, drawn over the lines of the write bypass
+     - ``sfec_ldctl``, ``sfec_ldcore``
+     - ``test-ldcore``
+     - M58 to M61 caught, M57 proved unobservable by SymbiYosys (``make formal-m57``)
 
 The line of M23 was rewritten by a later change to the read-out of ``sfec_ldctl``.
 Its row carries the same operator on the rewritten line rather than a newly drawn one.

@@ -35,13 +35,19 @@ bind sfec_harq_track sfec_cover_harq_track u_cover (
 );
 
 bind sfec_ldctl_sched sfec_cover_ldctl_sched #(
-    .PackTwo (PACK_TWO),
-    .PackFour(PACK_FOUR)
+    .PackTwo    (PACK_TWO),
+    .PackFour   (PACK_FOUR),
+    .BypassDepth(BypassDepth)
 ) u_cover (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .block_take(block_take),
-    .pack      (pack)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .block_take   (block_take),
+    .pack         (pack),
+    .issue        (issue),
+    .waiting      ((state == SCHED_DECODE) && gen_valid),
+    .window_hit   (window_hit),
+    .bypass       (bypass),
+    .bypass_source(bypass_source)
 );
 
 bind sfec_polar_build sfec_cover_polar_build u_cover (

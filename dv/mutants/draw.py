@@ -150,6 +150,7 @@ parser.add_argument("--table", default="dv/mutants/mutants.tsv")
 parser.add_argument("--files", default="*.sv", help="file names to draw from (default: all)")
 parser.add_argument("--work", default="build/mutants", help="folder for the candidate lists")
 parser.add_argument("--list", action="store_true", help="print the candidates and stop")
+parser.add_argument("--since", help="draw only from lines added or changed since this commit")
 args = parser.parse_args()
 
 table = pathlib.Path(args.table)
@@ -162,10 +163,24 @@ drawn = {(row.split("\t")[2], row.split("\t")[5]) for row in rows[2:]}
 generated = {"sfec_order_pkg.sv", "sfec_tables_pkg.sv"}
 files = sorted(f for f in pathlib.Path("rtl", args.unit).glob(args.files)
                if "chk" not in f.name and f.name not in generated and not f.name.endswith("_if.sv"))
+
+
+def changed_lines(path):
+    diff = subprocess.run(["git", "diff", "-U0", args.since, "--", str(path)],
+                          capture_output=True, text=True, check=True).stdout
+    lines = set()
+    for first, count in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        lines.update(range(int(first), int(first) + int(count or 1)))
+    return lines
+
+
 pool = {"control": [], "data": []}
 for path in files:
+    allowed = changed_lines(path) if args.since else None
     for number, prefix, expression, suffix, owner in code_lines(path):
         text = (prefix + expression + suffix).strip()
+        if allowed is not None and number not in allowed:
+            continue
         if mutate(prefix, expression, suffix) and (str(path), text) not in drawn:
             pool[kind_of(owner)].append(f"{path}\t{number}")
 if args.list:

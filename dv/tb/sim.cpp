@@ -80,6 +80,13 @@ void Sim::note(const char* format, ...) {
   fflush(stdout);
 }
 
+// DECODE SPANS
+std::vector<DecodeSpan> decode_spans;
+
+extern "C" void sfec_decode_span(int engine, int cycles, int z, int single) {
+  decode_spans.push_back({engine, uint32_t(cycles), uint32_t(z), single != 0});
+}
+
 // SPARSE MEMORY
 // Bytes never written read as a fixed function of their address, so the design and the
 // model see the same stale contents.

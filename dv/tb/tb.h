@@ -59,6 +59,17 @@ class Sim {
   std::vector<Agent*> agents_;
 };
 
+// DECODE SPANS
+// The probe bound into sfec_ldctl of the RTL top reports one at each decode's first read-out.
+// Other builds link the same harness without it, so the list stays empty there.
+struct DecodeSpan {
+  int engine;
+  uint32_t cycles;  // first decode read to last write decision, both included
+  uint32_t z;
+  bool single;  // one unpacked block
+};
+extern std::vector<DecodeSpan> decode_spans;
+
 // SPARSE MEMORY
 class Memory {
  public:

@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cstdio>
 #include <cstring>
 
 #include "env.h"
@@ -583,6 +584,63 @@ void test_mix_errors(Env& env) {
   env.finish();
 }
 
+// DECODE SPANS
+// The make target passes the cycle model's count for one block as "+span_model=BG ROWS
+// ITERATIONS COUNT". Every job of the case must have that graph, row count and iteration limit,
+// without early termination, and every decode must be one unpacked block of the case's Z
+// whose span equals the count.
+void check_decode_spans(Env& env) {
+  Sim& sim = env.sim;
+  const std::string arg = sim.context->commandArgsPlusMatch("span_model=");
+  unsigned bg = 0, rows = 0, iterations = 0, model = 0;
+  if (arg.empty() || std::sscanf(arg.c_str(), "+span_model=%u %u %u %u", &bg, &rows, &iterations, &model) != 4 ||
+      !model || !iterations)
+    sim.fail("no cycle-model count given, +span_model=BG ROWS ITERATIONS COUNT expected, got \"%s\"", arg.c_str());
+
+  uint32_t blocks = 0, z = 0;
+  for (auto& job : env.jobs) {
+    const auto& p = job->plan;
+    if (!p.valid || p.bg + 1 != bg || p.rows != rows || p.desc.max_iter != iterations || p.desc.early_term)
+      sim.fail("job %s is not a BG%u decode of %u rows and %u iterations without early termination", job->name.c_str(),
+               bg, rows, iterations);
+    if (z && p.z != z) sim.fail("job %s has Z = %u, the case's other jobs %u", job->name.c_str(), p.z, z);
+    z = p.z;
+    blocks += p.c;
+  }
+
+  std::map<uint32_t, size_t> seen;
+  size_t packed = 0, other_z = 0;
+  for (const DecodeSpan& span : decode_spans) {
+    seen[span.cycles]++;
+    packed += !span.single;
+    other_z += span.z != z;
+  }
+  std::string figures;
+  for (auto [cycles, count] : seen) figures += " " + std::to_string(cycles) + " x" + std::to_string(count);
+  sim.note("%zu decode spans for %u blocks, cycles and count:%s", decode_spans.size(), blocks,
+           figures.empty() ? " none" : figures.c_str());
+  if (packed) sim.fail("%zu decodes ran packed groups, every block should be unpacked at Z = %u", packed, z);
+  if (other_z) sim.fail("%zu decodes ran at another Z than the case's %u", other_z, z);
+  if (decode_spans.empty() || decode_spans.size() != blocks)
+    sim.fail("%zu decode spans for %u blocks", decode_spans.size(), blocks);
+
+  double mean = 0.0;
+  for (const DecodeSpan& span : decode_spans) mean += span.cycles;
+  mean /= double(decode_spans.size());
+  printf("%s: %.1f engine cycles an iteration, model %.1f (%u cycles for BG%u, %u rows, %u iterations)\n",
+         sim.test_name.c_str(), mean / iterations, double(model) / iterations, model, bg, rows, iterations);
+  for (auto [cycles, count] : seen)
+    if (cycles != model) sim.fail("%zu decode spans of %u cycles, the cycle model gives %u", count, cycles, model);
+}
+
+// Unpacked decodes of every row with early termination off
+void test_decode_spans(Env& env) {
+  start_case(env, 5);
+  env.run(env.sim.watchdog);
+  check_decode_spans(env);
+  env.finish();
+}
+
 // THROUGHPUT
 void test_throughput(Env& env) {
   start_case(env, 5);
@@ -608,6 +666,7 @@ void test_throughput(Env& env) {
   printf("THROUGHPUT %.0f engine cycles per block, %.1f per iteration (budget about 910 and 114)\n", per_block,
          per_block / iterations);
   if (decoded != blocks) env.sim.fail("BLOCKS_DECODED is %u after %u blocks", decoded, blocks);
+  check_decode_spans(env);
   env.finish();
   bool met = gbps >= 4.0 && pct0 >= 85.0 && pct1 >= 85.0;
   if (!met) {
@@ -812,6 +871,7 @@ const std::vector<TestEntry> kTests = {
     {"mix-3", [](Env& env) { test_mix(env, true); }, 3000000},
     {"mix-errors", test_mix_errors, 3000000},
     {"throughput", test_throughput, 1500000},
+    {"cycles-46", test_decode_spans, 600000},
     {"throughput-retx", test_throughput_retx, 3000000},
     {"throughput-stall", test_throughput_stall, 1500000},
     {"dr1-retx-latency", test_dr1, 2000000},

@@ -2,6 +2,7 @@
 TOPTB_DIR  := $(BUILD)/toptb
 TOPTB_BIN  := $(TOPTB_DIR)/obj/Vsfec_top
 TOPTB_SRCS := $(wildcard dv/tb/*.cpp)
+TOPTB_PROBES := dv/tb/sfec_probe_span.sv
 TOPTB_DEPS := $(TOPTB_SRCS) $(wildcard dv/tb/*.h) dv/tb/top.vlt include/sfec_regs.h
 TOPTB_FLAGS ?=
 
@@ -37,6 +38,18 @@ TOPTB_LIST += enc-short:500
 # Register writes back to back on one ring while all four rings have work
 TOPTB_LIST += doorbell-storm:159
 
+# Unpacked decodes of all 46 rows
+TOPTB_LIST += cycles-46:162
+
+# Tests that compare every decode span with the cycle model of the order tables, with the base
+# graph, rows and iterations of their blocks. The count is taken from the committed tables when
+# the test runs.
+TOPTB_SPANS_throughput := 1 5 8
+TOPTB_SPANS_cycles-46  := 1 46 8
+toptb_span_count = $(if $(TOPTB_SPANS_$(1)),count=$$($(PYTHON) rtl/ldctl/gen_order.py rtl/ldctl/sfec_order_pkg.sv \
+                   --cycles $(TOPTB_SPANS_$(1))) && )
+toptb_span_model = $(if $(TOPTB_SPANS_$(1)),"+span_model=$(TOPTB_SPANS_$(1)) $$count")
+
 TOPTB_NAMES   := $(foreach t,$(TOPTB_LIST),$(firstword $(subst :, ,$(t))))
 TOPTB_TARGETS := $(addprefix test-top-,$(TOPTB_NAMES))
 toptb_seed     = $(lastword $(subst :, ,$(filter $(1):%,$(TOPTB_LIST))))
@@ -47,15 +60,15 @@ BUILDS += $(TOPTB_BIN)
 # Test targets run in parallel and each depends on the binary, so the build runs under a
 # lock and checks again inside it.
 ifeq ($(TOPTB_LOCKED),)
-$(TOPTB_BIN): $(SIM_FILES) $(TOPTB_DEPS) $(SFEC_MODEL_LIB)
+$(TOPTB_BIN): $(SIM_FILES) $(TOPTB_PROBES) $(TOPTB_DEPS) $(SFEC_MODEL_LIB)
 	@mkdir -p $(TOPTB_DIR)
 	flock $(TOPTB_DIR)/build.lock $(MAKE) --no-print-directory TOPTB_LOCKED=1 $@
 else
-$(TOPTB_BIN): $(SIM_FILES) $(TOPTB_DEPS) $(SFEC_MODEL_LIB)
+$(TOPTB_BIN): $(SIM_FILES) $(TOPTB_PROBES) $(TOPTB_DEPS) $(SFEC_MODEL_LIB)
 	$(VERILATOR) $(SIM_COVERAGE) $(TOPTB_FLAGS) --cc --exe --build -j 4 --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
 	  --top-module $(TOP) -Mdir $(TOPTB_DIR)/obj -o Vsfec_top \
 	  $(VERILATOR_OPT) -CFLAGS "-std=c++17 -I$(abspath dv/tb) -I$(SFEC_MODEL_INC) -I$(abspath include)" \
-	  rtl/lint.vlt dv/tb/top.vlt $(SIM_FILES) $(COVERAGE_SOURCES) $(abspath $(TOPTB_SRCS)) $(SFEC_MODEL_LIB) > $(TOPTB_DIR)/build.log 2>&1 \
+	  rtl/lint.vlt dv/tb/top.vlt $(SIM_FILES) $(TOPTB_PROBES) $(COVERAGE_SOURCES) $(abspath $(TOPTB_SRCS)) $(SFEC_MODEL_LIB) > $(TOPTB_DIR)/build.log 2>&1 \
 	  || (tail -40 $(TOPTB_DIR)/build.log; false)
 endif
 
@@ -67,8 +80,8 @@ $(TOPTB_TARGETS): test-top-%: $(TOPTB_BIN)
 	if [ -f $$case ] && ! { [ $$out/manifest.txt -nt $$case ] && [ $$out/manifest.txt -nt $$gen ] && \
 	  [ $$out/manifest.txt -nt dv/tests/ldpc_image.py ]; }; then \
 	  $(PYTHON) $$gen $$case $$out || exit 1; fi
-	$(TOPTB_BIN) +test=$* +cases=$(TOPTB_DIR)/$* +seed=$(call toptb_seed,$*) \
-	  +verilator+rand+reset+2 +verilator+seed+$(call toptb_seed,$*)
+	$(call toptb_span_count,$*)$(TOPTB_BIN) +test=$* +cases=$(TOPTB_DIR)/$* +seed=$(call toptb_seed,$*) \
+	  +verilator+rand+reset+2 +verilator+seed+$(call toptb_seed,$*) $(call toptb_span_model,$*)
 	$(coverage_merge)
 
 throughput: test-top-throughput

@@ -31,7 +31,7 @@ def schedule_cycles(rows, reads, writes, num_rows, iterations, write_to_read=BYP
     visible = {}
     slot_free = [0] * SLOTS
     read_time = 0
-    write_time = -1
+    write_time = 0  # first free write decision cycle
     layer = 0
     for _ in range(iterations):
         for row in range(num_rows):
@@ -41,7 +41,7 @@ def schedule_cycles(rows, reads, writes, num_rows, iterations, write_to_read=BYP
                 read_time = max(read_time, visible.get(column, 0))
                 visible[column] = 1 << 40
                 read_time += 1
-            write_time = max(write_time + 1, read_time - 1 + READ_TO_WRITE)
+            write_time = max(write_time, read_time - 1 + READ_TO_WRITE)
             for column in writes[row]:
                 visible[column] = write_time + write_to_read
                 write_time += 1

@@ -35,7 +35,7 @@ interface sfec_eng_if
   // CIRCULANT WRITE-BACK
   logic                         wr_valid;
   logic       [ColumnWidth-1:0] wr_column;
-  logic       [ ShiftWidth-1:0] wr_shift;
+  logic       [ ShiftWidth-1:0] wr_shift;  // rotation back to the bank, (Z - s) mod Z
   logic       [  SlotWidth-1:0] wr_slot;
   logic       [DegreeWidth-1:0] wr_index;
   logic                         wr_first;

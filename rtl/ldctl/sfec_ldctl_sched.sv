@@ -334,7 +334,6 @@ module sfec_ldctl_sched
 
   always_ff @(posedge clk) begin
     rd_column   <= readout_issue ? readout_column : head.column;
-    rd_shift    <= bypass ? bypass_shift : head.shift;
     rd_slot     <= head.slot;
     rd_index    <= head.index;
     rd_row      <= head.row;
@@ -343,7 +342,6 @@ module sfec_ldctl_sched
     rd_fresh    <= (head.iteration == FirstIteration);
     rd_readout  <= readout_issue;
     rd_bypass   <= issue && bypass;
-    rd_source   <= bypass_source;
     wr_column   <= write_entry.column;
     wr_shift    <= write_entry.shift;
     wr_slot     <= write_slot;
@@ -351,6 +349,14 @@ module sfec_ldctl_sched
     wr_first    <= (write_position == '0);
     wr_last     <= write_last;
     wr_segments <= write_segments;
+  end
+
+  // Read-outs leave the shift alone, as hard decisions are taken before the shifter.
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      rd_shift  <= bypass ? bypass_shift : head.shift;
+      rd_source <= bypass_source;
+    end
   end
 
   // LAYER CHECK TALLY

@@ -2,7 +2,8 @@
 module sfec_ldcore_tb
   import sfec_pkg::*;
 #(
-    parameter int unsigned Lanes = NumLanes
+    parameter  int unsigned Lanes    = NumLanes,
+    localparam int unsigned PortBits = NumEngines * 16 * 16  // 16 fields of 16 bits an engine
 ) (
     input  logic                          clk,
     input  logic                          rst_n,
@@ -45,7 +46,10 @@ module sfec_ldcore_tb
     output logic       [  NumEngines-1:0] engine_write,
     output logic                          blocks_done,
     output logic       [  NumEngines-1:0] readout_pass_over,
-    output logic       [  NumEngines-1:0] load_queue_full
+    output logic       [  NumEngines-1:0] load_queue_full,
+    // ENGINE PORTS
+    output logic       [            15:0] lane_count,
+    output logic       [    PortBits-1:0] engine_port
 );
 
   sfec_llr_if llr_stream ();
@@ -147,7 +151,79 @@ module sfec_ldcore_tb
     eng0.load_valid &&
         ((u_ldctl.u_engine0.u_out.queue_count + 3'(u_ldctl.u_engine0.u_out.stream_active)) == 3'd4)
   };
+
+  // ENGINE PORT FIELDS
+  // Each field is widened to 16 bits at the index the C++ side reads it from.
+  localparam int unsigned FieldRead = 0;  // source, bypass, fresh, last, first, readout, valid
+  localparam int unsigned FieldReadColumn = 1;
+  localparam int unsigned FieldReadShift = 2;
+  localparam int unsigned FieldReadRow = 3;
+  localparam int unsigned FieldReadSlot = 4;
+  localparam int unsigned FieldWrite = 5;  // last, first, valid
+  localparam int unsigned FieldWriteColumn = 6;
+  localparam int unsigned FieldWriteSlot = 7;
+  localparam int unsigned FieldWriteSegments = 8;
+  localparam int unsigned FieldSetup = 9;  // pack, decode bank
+  localparam int unsigned FieldZ = 10;
+  localparam int unsigned FieldLoad = 11;  // bank, valid
+  localparam int unsigned FieldLoadColumn = 12;
+  localparam int unsigned FieldLoadGroup = 13;
+
+  logic [NumEngines-1:0][15:0][15:0] port_fields;
+
+  assign lane_count  = 16'(Lanes);
+  assign engine_port = port_fields;
+
+  always_comb begin
+    port_fields = '0;
+    port_fields[0][FieldRead] = 16'({
+      eng0.rd_source,
+      eng0.rd_bypass,
+      eng0.rd_fresh,
+      eng0.rd_last,
+      eng0.rd_first,
+      eng0.rd_readout,
+      eng0.rd_valid
+    });
+    port_fields[0][FieldReadColumn] = 16'(eng0.rd_column);
+    port_fields[0][FieldReadShift] = 16'(eng0.rd_shift);
+    port_fields[0][FieldReadRow] = 16'(eng0.rd_row);
+    port_fields[0][FieldReadSlot] = 16'(eng0.rd_slot);
+    port_fields[0][FieldWrite] = 16'({eng0.wr_last, eng0.wr_first, eng0.wr_valid});
+    port_fields[0][FieldWriteColumn] = 16'(eng0.wr_column);
+    port_fields[0][FieldWriteSlot] = 16'(eng0.wr_slot);
+    port_fields[0][FieldWriteSegments] = 16'(eng0.wr_segments);
+    port_fields[0][FieldSetup] = 16'({eng0.pack, eng0.decode_bank});
+    port_fields[0][FieldZ] = 16'(eng0.z);
+    port_fields[0][FieldLoad] = 16'({eng0.load_bank, eng0.load_valid});
+    port_fields[0][FieldLoadColumn] = 16'(eng0.load_column);
+    port_fields[0][FieldLoadGroup] = 16'(eng0.load_group);
+
+    port_fields[1][FieldRead] = 16'({
+      eng1.rd_source,
+      eng1.rd_bypass,
+      eng1.rd_fresh,
+      eng1.rd_last,
+      eng1.rd_first,
+      eng1.rd_readout,
+      eng1.rd_valid
+    });
+    port_fields[1][FieldReadColumn] = 16'(eng1.rd_column);
+    port_fields[1][FieldReadShift] = 16'(eng1.rd_shift);
+    port_fields[1][FieldReadRow] = 16'(eng1.rd_row);
+    port_fields[1][FieldReadSlot] = 16'(eng1.rd_slot);
+    port_fields[1][FieldWrite] = 16'({eng1.wr_last, eng1.wr_first, eng1.wr_valid});
+    port_fields[1][FieldWriteColumn] = 16'(eng1.wr_column);
+    port_fields[1][FieldWriteSlot] = 16'(eng1.wr_slot);
+    port_fields[1][FieldWriteSegments] = 16'(eng1.wr_segments);
+    port_fields[1][FieldSetup] = 16'({eng1.pack, eng1.decode_bank});
+    port_fields[1][FieldZ] = 16'(eng1.z);
+    port_fields[1][FieldLoad] = 16'({eng1.load_bank, eng1.load_valid});
+    port_fields[1][FieldLoadColumn] = 16'(eng1.load_column);
+    port_fields[1][FieldLoadGroup] = 16'(eng1.load_group);
+  end
+
   assign status.poison_sticky = 1'b0;
-  assign status.poison_clear = 1'b0;
+  assign status.poison_clear  = 1'b0;
 
 endmodule

@@ -32,21 +32,25 @@ $(LDCORE_BUILD)/%.cases: $(LDCORE_DIR)/%.spec $(LDCORE_DIR)/gen_cases.py dv/test
 # costs one build. CI builds both beforehand. The third and fourth runs hold the hard
 # decisions back so long that read-outs wait for lanes of the output buffer that are still
 # draining. The fourth fails unless a read-out passes over such a segment and a bank loads
-# while four committed blocks wait.
+# while four committed blocks wait. Each run also fails unless every kind of group in its
+# cases (Z = 2, Z = 384, packed two, packed four) has bypassed reads at all four distances.
+# The narrow and wide runs need a read held back because a running segment lacks the
+# writing row, and every run needs a bypass from the last row of an iteration into row 0.
+LDCORE_NARROW_EXPECT = --expect-bypass=z2,two,four --expect-skip-wait --expect-wrap
 test-ldcore: $(LDCORE_BUILD)/lanes128/Vsfec_ldcore_tb \
     $(LDCORE_BUILD)/narrow.cases $(LDCORE_BUILD)/drain.cases $(LDCORE_BUILD)/wide.cases \
     $(LDCORE_BUILD)/throughput.cases
 	$(LDCORE_BUILD)/lanes128/Vsfec_ldcore_tb $(LDCORE_RUN) --cases=$(LDCORE_BUILD)/narrow.cases \
-	  --gap=0.2 --stall=0.3 --seed=3
+	  --gap=0.2 --stall=0.3 --seed=3 $(LDCORE_NARROW_EXPECT)
 	$(LDCORE_BUILD)/lanes128/Vsfec_ldcore_tb $(LDCORE_RUN) --cases=$(LDCORE_BUILD)/narrow.cases \
-	  --gap=0.3 --stall=0.5 --seed=4 --reset-at=7001
+	  --gap=0.3 --stall=0.5 --seed=4 --reset-at=7001 $(LDCORE_NARROW_EXPECT)
 	$(LDCORE_BUILD)/lanes128/Vsfec_ldcore_tb $(LDCORE_RUN) --cases=$(LDCORE_BUILD)/narrow.cases \
-	  --gap=0 --stall=0.97 --seed=6
+	  --gap=0 --stall=0.97 --seed=6 $(LDCORE_NARROW_EXPECT)
 	$(LDCORE_BUILD)/lanes128/Vsfec_ldcore_tb $(LDCORE_RUN) --cases=$(LDCORE_BUILD)/drain.cases \
-	  --gap=0 --stall=0.97 --seed=6 --expect-pass-over --expect-full-load
+	  --gap=0 --stall=0.97 --seed=6 --expect-pass-over --expect-full-load --expect-bypass=four --expect-wrap
 	$(MAKE) --no-print-directory $(LDCORE_BUILD)/lanes384/Vsfec_ldcore_tb
 	$(LDCORE_BUILD)/lanes384/Vsfec_ldcore_tb $(LDCORE_RUN) --cases=$(LDCORE_BUILD)/wide.cases \
-	  --gap=0.1 --stall=0.2 --seed=5
+	  --gap=0.1 --stall=0.2 --seed=5 --expect-bypass=z2,z384,two,four --expect-skip-wait --expect-wrap
 	$(LDCORE_BUILD)/lanes384/Vsfec_ldcore_tb $(LDCORE_RUN) --cases=$(LDCORE_BUILD)/throughput.cases \
-	  --measure --seed=9
+	  --measure --seed=9 --expect-bypass=z384 --expect-wrap
 	$(coverage_merge)
