@@ -1290,7 +1290,7 @@ and each is measured by the make target given with it.
      - Measured
      - Run
    * - Engine cycles per block and per iteration in the throughput run (Targets)
-     - 756 and 94.5, against 824 and 103 before the write bypass
+     - 725 and 90.6, against 824 and 103 before the write bypass
      - ``make test-top-throughput``
    * - DMA read slots held at once at the top level
      - 32 (descriptor fetch 4, LDPC LLRs 8, HARQ 13, encode payload 1, polar LLRs 6
@@ -1421,8 +1421,8 @@ Synthesis and timing. The worst slack is taken after the electrical repair of
      - +114.6 ps
      - ``make synth SFEC_TOP=sfec_dma_read``
    * - ``sfec_ldctl``, 384 lanes, with the write bypass
-     - 193,078
-     - 25,576
+     - 193,434
+     - 25,605
      - +801.9 ps
      - ``make synth SFEC_TOP=sfec_ldctl``
    * - ``sfec_ldcore``, 384 lanes, with the write bypass
