@@ -530,9 +530,19 @@ sfec_ldctl
   of an earlier group still drains from them, and segments with free quarters are
   read out meanwhile.
 - Four read-outs still cost about 116 cycles a group on top of the decode, because
-  the CRC unit checks one segment at a time. In the Z = 96 retransmission run the
-  engines then idle mostly while their next bank loads, with the TB table of
-  ``sfec_tbcrc`` full in 44% of the cycles.
+  the CRC unit checks one segment at a time. No read-out of the Z = 96
+  retransmission run waits for free quarters.
+- With the write bypass, an engine takes a Z = 96 group every 814 cycles or so, which
+  is faster than rate recovery fills the next bank. The engine then often goes idle
+  while its next bank loads, and the dispatch closes that group in the gap of one to
+  eight cycles between two blocks of the stream, because its "no block waits" test
+  looks only at the current cycle. In ``make test-top-throughput-z96`` 18 of 61 groups
+  closed early (4 of 52 in release 1.0) and a group held 3.28 blocks on average
+  against 3.85, and each such group still decodes as long as a full one, so the run
+  fell from 124 to 130 cycles a block. In a trial on a copy of the tree, closing an
+  idle group only after 16 cycles without a new block gave 109 cycles a block, with
+  every group full, and left the Z = 192 and Z = 384 runs as they were. The change is
+  not in this tree (README, Known issues).
 - Each quarter array (96 x 22 bits at 384 lanes) is below the RAM wrapper's limit of
   4,096 bits and is built from flops, where the single buffer took register-file
   macros. The eight arrays of the two engines add about 11,000 um2 to

@@ -1,7 +1,7 @@
 module sfec_cover_ldctl_sched #(
-    parameter logic [1:0] PackTwo     = 2'd1,
-    parameter logic [1:0] PackFour    = 2'd2,
-    parameter int unsigned BypassDepth = 4
+    parameter logic        [1:0] PackTwo     = 2'd1,
+    parameter logic        [1:0] PackFour    = 2'd2,
+    parameter int unsigned       BypassDepth = 4
 ) (
     input logic                           clk,
     input logic                           rst_n,

@@ -3,16 +3,16 @@ module sfec_ldctl_sched_m57_formal
   import sfec_pkg::*;
   import sfec_ld_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   block_valid,
-    input logic                   block_bank,
-    input group_cmd_t             block_cmd,
-    input logic                   et_valid,
-    input logic [MaxSegments-1:0] et_ok,
-    input logic                   crc_done,
-    input logic                   crc_pass,
-    input logic [MaxSegments-1:0] segment_room
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         block_valid,
+    input logic                         block_bank,
+    input group_cmd_t                   block_cmd,
+    input logic                         et_valid,
+    input logic       [MaxSegments-1:0] et_ok,
+    input logic                         crc_done,
+    input logic                         crc_pass,
+    input logic       [MaxSegments-1:0] segment_room
 );
 
   // DESIGN AND PLANTED COPY
@@ -123,7 +123,7 @@ module sfec_ldctl_sched_m57_formal
 
   // REGISTER STATE
   // Every register of the scheduler and its generator, but the window's valid bits
-`define SFEC_SCHED_STATE(u) { \
+  `define SFEC_SCHED_STATE(u) { \
     u.state, u.decode_bank, u.z, u.pack, u.base_graph, u.z_set, u.rows, u.max_iter, \
     u.segment, u.active, u.crc_setup, u.gen_start, u.pending, u.slot_busy, u.slot_writable, \
     u.slot_degree, u.slot_row, u.side, u.recent, u.write_slot, u.write_position, \
@@ -148,7 +148,7 @@ module sfec_ldctl_sched_m57_formal
   assign same_state  = (`SFEC_SCHED_STATE(u_gold) == `SFEC_SCHED_STATE(u_planted));
   assign same_window = (u_gold.recent_valid == u_planted.recent_valid);
 
-`undef SFEC_SCHED_STATE
+  `undef SFEC_SCHED_STATE
 
   // ENVIRONMENT
   // Both copies start in one state, valid bits included, in reset. They differ only in what

@@ -127,7 +127,7 @@ module sfec_ldcore
   end
 
   assign bypass_app = (read_source_1 == '0) ? update_app : bypass_held[read_source_1];
-  assign read_app = read_bypass_1 ? bypass_app : bank_read_data[read_bank_1];
+  assign read_app   = read_bypass_1 ? bypass_app : bank_read_data[read_bank_1];
 
   sfec_ldcore_shifter #(
       .Lanes(Lanes),

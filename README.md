@@ -3,7 +3,9 @@
 Soltau-FEC is a 5G NR channel-coding offload block in SystemVerilog. Software posts
 64-byte descriptors on four rings. The block fetches them and their data over one
 512-bit AXI4 master port, runs the job and writes the results and a completion record
-back to memory. It runs on one clock, targeting 333 MHz on ASAP7. This is release 1.0.
+back to memory. It runs on one clock, targeting 333 MHz on ASAP7. Release 1.0 is commit e8472d6. This
+tree adds the write-path bypass of the LDPC engines, the first part of the orthogonal row
+pairs of BG1 that release 1.1 is to bring. The pairs themselves are not built yet.
 
 Ring 0 decodes LDPC transport blocks through two 384-lane layered decoders with HARQ
 combining, ring 1 encodes them, ring 2 decodes UCI polar codewords with an eight-path
@@ -32,8 +34,9 @@ list decoder and ring 3 encodes DCI and PBCH polar codewords.
   with 32 read slots of 16 beats. An error response aborts the job.
 - LDPC decode: TB planning after TS 38.212 with limited-buffer rate matching, rate
   recovery at 32 LLRs a cycle, HARQ combining at 6 bits per LLR with a
-  read-after-write interlock, two layered min-sum engines with early termination and
-  packing of small-Z blocks, and TB CRC over blocks that finish out of order.
+  read-after-write interlock, two layered min-sum engines with early termination,
+  packing of small-Z blocks and a write-path bypass that lets a read follow the write
+  decision of its column by one cycle, and TB CRC over blocks that finish out of order.
 - LDPC encode: segmentation, extension rows only as far as E reaches, rate matching
   and the bit interleaver.
 - UCI polar decode: segmentation, PC bits, puncturing, shortening and repetition,
@@ -72,24 +75,26 @@ target names are in the design notes (Measured results).
 
 | Measure | Target | Measured | Run |
 | --- | --- | --- | --- |
-| Decoded throughput, 200 BG1 blocks in the target's conditions | 4.0 Gb/s | 6.66 Gb/s (84,187 cycles) | `make test-top-throughput` |
-| Engine busy in that run | 85% each | 97.9% and 97.9% | `make test-top-throughput` |
-| The same blocks as RV2 retransmissions, Ncb 9,600 | 85% | 6.66 Gb/s (84,248 cycles), 97.8% and 97.8% | `make test-top-throughput-retx` |
-| 200 one-block retransmissions, Z = 384 | 85% | 6.66 Gb/s (84,189 cycles), 97.9% and 97.9% | `make test-top-throughput-retx1` |
-| 25 combine-only TBs of eight blocks, Z = 384 | 85% | 6.66 Gb/s (84,218 cycles), 97.8% and 97.8% | `make test-top-throughput-combine` |
-| 200 one-block retransmissions, Z = 96, four to a bank | 85% | 95.3% and 95.1%, 5.64 Gb/s, 124 cycles a block | `make test-top-throughput-z96` |
-| The same at Z = 192, two to a bank | 85% | 97.5% and 95.5%, 6.27 Gb/s, 223 cycles a block | `make test-top-throughput-z192` |
-| Busy counter rise in three 12,000-cycle W stalls | blocks inside times cycles a block | 2,831, 3,344 and 2,798 against 8,240, 9,064 and 8,240 (4.80 Gb/s, 70.5% busy, targets not applied) | `make test-top-throughput-stall` |
+| Decoded throughput, 200 BG1 blocks in the target's conditions | 4.0 Gb/s | 7.55 Gb/s (74,303 cycles) | `make test-top-throughput` |
+| Engine busy in that run | 85% each | 97.6% and 97.6% | `make test-top-throughput` |
+| The same blocks as RV2 retransmissions, Ncb 9,600 | 85% | 7.55 Gb/s (74,315 cycles), 97.6% and 97.6% | `make test-top-throughput-retx` |
+| 200 one-block retransmissions, Z = 384 | 85% | 7.55 Gb/s (74,331 cycles), 97.5% and 97.5% | `make test-top-throughput-retx1` |
+| 25 combine-only TBs of eight blocks, Z = 384 | 85% | 7.55 Gb/s (74,303 cycles), 97.6% and 97.6% | `make test-top-throughput-combine` |
+| 200 one-block retransmissions, Z = 96, four to a bank | 85% | 94.9% and 90.0%, 5.35 Gb/s, 130 cycles a block | `make test-top-throughput-z96` |
+| The same at Z = 192, two to a bank | 85% | 97.1% and 95.2%, 7.07 Gb/s, 198 cycles a block | `make test-top-throughput-z192` |
+| Busy counter rise in three 12,000-cycle W stalls | blocks inside times cycles a block | 2,346, 2,449 and 2,474 against 7,250 each (5.21 Gb/s, 67.3% busy, targets not applied) | `make test-top-throughput-stall` |
 | LDPC BLER 1e-2 gap to py3gpp, 8 iterations, BG1 R = 1/3, 1/2, 0.9 and BG2 R = 1/3, 1/2, 1,400 frames a point | 0.25 dB | −0.17, −0.07, +0.03 and −0.07, −0.01 dB (about ±0.05 dB) | `make bler` |
 | The same, BG2 R = 0.9 | 0.25 dB | +0.247 ± 0.018 dB (model 5.544 ± 0.011, py3gpp 5.297 ± 0.014 dB), model of commit b013034 | `make bler-precise` |
 | UCI BLER 1e-2 gap to the project's floating-point SCL decoder in NumPy (py3gpp has no list decoder), L = 8, A = 12, 19, 300, 20,000 frames or 100 errors a point | 0.25 dB | +0.03, +0.01 and +0.02 dB | `make bler-polar` |
 | SCL decoder, N = 1,024, A = 300, E = 1,000 | 4,096 cycles | 2,387 cycles | `make test-pscl` |
 
-## Release 1.0 sign-off
+## Sign-off
 
-Release 1.0 is this tree. Its `rtl/` has not changed since commit 152924d, and every
-run below was taken on that `rtl/`, except two layout pieces that predate changes
-leaving their logic unchanged (design notes, Layouts).
+Release 1.0 is commit e8472d6, whose `rtl/` had not changed since commit 152924d. Every
+release 1.0 run was taken on that `rtl/`, except two layout pieces that predate changes
+leaving their logic unchanged (design notes, Layouts). This tree changes `rtl/` in
+`sfec_ldctl` and `sfec_ldcore` only. The rows marked "this tree" were run on it, and the
+others are release 1.0's. For the units that this tree leaves alone they still hold.
 
 A layout is clean with every net routed, no router DRC violation and no negative setup
 or hold slack at the WC and BC corners. Every layout runs from the one `syn/config.mk`
@@ -98,30 +103,33 @@ and `syn/constraint.sdc`, the large units in pieces and `sfec_ldcore`, `sfec_ldc
 
 | Check | Requirement | Result | Run |
 | --- | --- | --- | --- |
-| Synthesis of `sfec_top`, 384 lanes, slow corner, before placement | 3.0 ns | met, +445.8 ps, 2,885,491 cells, 1,059 macros, commit 8abe525 | `make synth` |
-| Synthesis of the reduced top | 3.0 ns | met, +445.8 ps, 1,172,498 cells, commit a0e96f6 | `make synth SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` |
+| Synthesis of `sfec_top`, 384 lanes, slow corner, before placement | 3.0 ns | met, +445.8 ps, 2,885,491 cells, 1,059 macros, commit 8abe525 (release 1.0) | `make synth` |
+| Synthesis of the reduced top | 3.0 ns | met, +445.8 ps, 1,172,498 cells, commit a0e96f6 (release 1.0) | `make synth SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` |
+| Synthesis of `sfec_ldctl` and `sfec_ldcore`, 384 lanes, this tree | 3.0 ns | met, +801.9 ps and +226.2 ps | `make synth SFEC_TOP=sfec_ldctl`, `SFEC_TOP=sfec_ldcore` |
 | Layout of `sfec_host`, whole | clean | clean, least setup slack +643.8 ps, least hold slack +0.7 ps | `make pnr`, design notes (Layouts) |
 | Layout of `sfec_tbcrc_enc`, whole | clean | clean, least setup slack +519.0 ps, least hold slack +3.5 ps | `make pnr`, design notes (Layouts) |
 | Layout of `sfec_dma`, 2 pieces | clean | clean, least setup slack +262 ps, least hold slack +4 ps | `make pnr`, design notes (Layouts) |
 | Layout of `sfec_tbcrc`, 2 pieces | clean | clean, least setup slack +518 ps, least hold slack +1 ps | `make pnr`, design notes (Layouts) |
 | Layout of `sfec_ldrr`, 5 pieces | clean | clean, least setup slack +96 ps, least hold slack +4 ps | `make pnr`, design notes (Layouts) |
 | Layout of `sfec_harq`, 5 pieces, the writer's beat buffer at one eighth of its width | clean | clean, least setup slack +48 ps, least hold slack +2 ps | `make pnr`, design notes (Layouts) |
-| Layout of `sfec_ldctl`, 2 pieces at 32 lanes | clean | clean, least setup slack +627.2 ps, least hold slack +2 ps | `make pnr`, design notes (Layouts) |
+| Layout of `sfec_ldctl`, 2 pieces at 32 lanes | clean | clean on release 1.0, least setup slack +627.2 ps, least hold slack +2 ps; not run on this tree | `make pnr`, design notes (Layouts) |
 | Layout of `sfec_ldcore`, whole at 32 lanes | clean | clean, least setup slack +456 ps, least hold slack +1 ps | `make pnr`, design notes (Layouts) |
 | Layout of `sfec_ldenc`, 5 pieces | clean | clean, least setup slack +339 ps, least hold slack +2 ps | `make pnr`, design notes (Layouts) |
 | Layout of `sfec_pfront`, 4 pieces | clean | clean, least setup slack +292 ps, least hold slack +0.3 ps | `make pnr`, design notes (Layouts) |
 | Layout of `sfec_pscl`, 8 pieces at 16 lanes and N up to 256, `sfec_pscl_llr` at 8 lanes | clean | clean, least setup slack +15 ps, least hold slack +3 ps | `make pnr`, design notes (Layouts) |
 | Layout of `sfec_penc`, 3 pieces | clean | clean, least setup slack +143 ps, least hold slack +3 ps | `make pnr`, design notes (Layouts) |
-| Gate-level test on the reduced top's netlist | test `gate` passes | passes, 7 jobs in 2,190 cycles as on the RTL, commit a0e96f6 | `make gate-test` |
-| Gate-level reset from X on that netlist | every control output known | all known, ID read after 86 cycles, commit a0e96f6 | `make gate-reset` |
+| Gate-level test on the reduced top's netlist | test `gate` passes | passes, 7 jobs in 2,190 cycles as on the RTL, commit a0e96f6 (release 1.0) | `make gate-test` |
+| Gate-level reset from X on that netlist | every control output known | all known, ID read after 86 cycles, commit a0e96f6 (release 1.0) | `make gate-reset` |
 | Line and branch coverage, cover points | 90% each, all | 95.5% of lines (2,997 of 3,139) and 98.5% of branches (2,120 of 2,152), lowest unit `common`, 84.0% and 95.2%; 33 of 33 cover points | `make coverage-check` in `make ci` |
-| Planted faults M01 to M56 (M55, M56 placed by hand) | caught or equivalent, two waived at most | all caught but M05, M06, M32, M38 (equivalent by eqy), M33 (unobservable by SymbiYosys), M18, M30 (waived) | `make mutant-<id>` in `make ci` |
-| Proofs of host completions, FIFOs, M33 | proof | proved for traces of any length | `make formal-host_cpl`, `formal-fifo`, `formal-m33` |
-| Proofs of fetch, DMA read order, HARQ interlock | proof | bounded, 16, 14 and 12 cycles from reset | `make formal-host_fetch`, `formal-dma_read`, `formal-harq` |
+| Planted faults M01 to M61 (M55, M56 placed by hand), this tree | caught or equivalent, two waived at most | all caught but M05, M06, M32, M38 (equivalent by eqy), M33, M57 (unobservable by SymbiYosys), M18, M30 (waived) | `make mutant-<id>` in `make ci` |
+| Proofs of host completions, FIFOs, M33, M57, this tree | proof | proved for traces of any length | `make formal-host_cpl`, `formal-fifo`, `formal-m33`, `formal-m57` |
+| Proofs of fetch, DMA read order, HARQ interlock, this tree | proof | bounded, 16, 14 and 12 cycles from reset | `make formal-host_fetch`, `formal-dma_read`, `formal-harq` |
 | CI on a clean clone, two cores | half an hour (aim) | 41 min 4 s, 182 of 182 targets passed, commit 8abe525, nothing else running, 1-minute load average 0.00 at the start, 8-core machine | `.ci/run` under `taskset -c 0,1` |
 
 ## Known issues
 
+- The orthogonal row pairs of BG1, the rest of release 1.1, are not built, so rows 20 to 45 still issue one circulant a cycle (design review, Review of the orthogonal row pairs).
+- The full-size and reduced-top syntheses, the gate-level runs and the layout of `sfec_ldctl` predate the write bypass and were not run on this tree (Sign-off).
 - `sfec_pscl_llr` is laid out whole at 8 processing elements per path only, as at 16 its 22,837 ports without the lanes need a die that did not route in 21.7 GB (design notes, Layout pieces).
 - The full-size top has no gate-level run, as its netlist needs about 32 GB in Icarus (verification notes, Gate-level tests).
 - The DMA read buffer's half-cycle read address path is the worst path of both tops (design notes, Top-level synthesis).
@@ -137,7 +145,7 @@ and `syn/constraint.sdc`, the large units in pieces and `sfec_ldcore`, `sfec_ldc
 - A poison decision up to 2 cycles past the bound goes unseen in `test-top-harq-clear-flight` (verification notes, What is not verified).
 - A read by a HARQ_DEP job is named only where no other job in flight shares the beat, as all share one AXI ID (verification notes, Top-level harness).
 - The test `gate` misses some wrong build sizes and cannot run with N up to 128, because of its job sizes (verification notes, Gate-level tests).
-- Packed Z = 96 blocks reach 5.64 Gb/s, as a bank's four read-outs share one CRC unit (design notes, sfec_ldctl).
+- Packed Z = 96 blocks reach 5.35 Gb/s against 5.64 in release 1.0, because the faster decode lets the dispatch close groups in the short gaps between blocks. A 16-cycle hold before an idle close gave 6.39 Gb/s in a trial but is not built (design notes, sfec_ldctl).
 - A TB of more than nine 113-beat blocks, or three of 297, pays a HARQ write-back turn inside the TB (design notes, Batches).
 - A failing job still reads the stored HARQ values of its blocks already decided, which were read ahead (design notes, Batches).
 - The planner's time per TB is counted, not measured, at about 50 cycles for one block (design notes, sfec_tbcrc).
