@@ -2228,8 +2228,16 @@ same grant function, checked over every request pattern, and the FIFO wrapper in
 Layout status
 ~~~~~~~~~~~~~
 
-Every one of the 39 pieces under Layout pieces has a clean layout (Layouts), so
-``make pnr`` is passed. Two earlier ways of cutting the design did not finish detailed
+Every one of the 39 pieces under Layout pieces has a clean layout on the RTL of
+release 1.0 (Layouts), so ``make pnr`` was passed for that release. The write bypass
+changes the pieces ``sfec_ldcore`` and ``sfec_ldctl_engine``. On this tree
+``make pnr SFEC_TOP=sfec_ldcore SFEC_LANES=32 SFEC_CORES=4`` reached detailed routing
+with 56,421 instances and 30 macros, after global routing at WC setup +460.9 ps and
+hold +5.1 ps with 36 hold buffers, and was stopped in the first optimization pass of
+detailed routing (11,683 violations left at 30% of the pass, 19.7 GB, 1 h 32 min from
+its start), so that CI could run alone. With four router threads its first pass took
+about 30 minutes. It is not counted as an attempt, and ``sfec_ldctl_engine`` was not
+run on this tree. Two earlier ways of cutting the design did not finish detailed
 routing and are kept below. The whole ``sfec_harq_writer`` (30,407 cells after
 synthesis and 64 tiles) had no layout after two attempts, and is now laid out in two
 pieces instead, the writer without its beat buffer and the beat buffer at one eighth

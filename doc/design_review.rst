@@ -260,11 +260,11 @@ covers the bypass and leave the pairs open.
      - design notes (Measured results)
 
 The fixed plan adds cases that the tests must reach. A read in a packed group where one
-segment skips the writing row waits for the bank (``test-ldcore``, 477 such reads in
+segment skips the writing row waits for the bank (``test-ldcore``, 502 such reads in
 its first run, and the cover point ``c_bypass_refused``). A bypassed read of row 0
 from the write of the last row of the iteration before is counted in every run of
-``test-ldcore``. The cases of pairs (two reads or writes of one cycle in one column
-set, a block whose last pair holds row a alone, early termination in an iteration that
-ends with a pair, reset and an AXI error in a packed decode that runs pairs) wait for
-the pairs.
-
+``test-ldcore``, whose 384-lane run holds 46-row BG1 blocks, but a wrap from row 45
+itself is not counted apart from the others. The cases of pairs (two reads or writes
+of one cycle in one column set, a block whose last pair holds row a alone, early
+termination in an iteration that ends with a pair, reset and an AXI error in a packed
+decode that runs pairs) wait for the pairs.

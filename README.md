@@ -3,9 +3,10 @@
 Soltau-FEC is a 5G NR channel-coding offload block in SystemVerilog. Software posts
 64-byte descriptors on four rings. The block fetches them and their data over one
 512-bit AXI4 master port, runs the job and writes the results and a completion record
-back to memory. It runs on one clock, targeting 333 MHz on ASAP7. Release 1.0 is commit e8472d6. This
-tree adds the write-path bypass of the LDPC engines, the first part of the orthogonal row
-pairs of BG1 that release 1.1 is to bring. The pairs themselves are not built yet.
+back to memory. It runs on one clock, targeting 333 MHz on ASAP7. Release 1.0 is
+commit e8472d6. This tree adds the write-path bypass of the LDPC engines, the first part
+of the orthogonal row pairs of BG1 that release 1.1 is to bring. The pairs themselves
+are not built yet.
 
 Ring 0 decodes LDPC transport blocks through two 384-lane layered decoders with HARQ
 combining, ring 1 encodes them, ring 2 decodes UCI polar codewords with an eight-path
@@ -113,7 +114,7 @@ and `syn/constraint.sdc`, the large units in pieces and `sfec_ldcore`, `sfec_ldc
 | Layout of `sfec_ldrr`, 5 pieces | clean | clean, least setup slack +96 ps, least hold slack +4 ps | `make pnr`, design notes (Layouts) |
 | Layout of `sfec_harq`, 5 pieces, the writer's beat buffer at one eighth of its width | clean | clean, least setup slack +48 ps, least hold slack +2 ps | `make pnr`, design notes (Layouts) |
 | Layout of `sfec_ldctl`, 2 pieces at 32 lanes | clean | clean on release 1.0, least setup slack +627.2 ps, least hold slack +2 ps; not run on this tree | `make pnr`, design notes (Layouts) |
-| Layout of `sfec_ldcore`, whole at 32 lanes | clean | clean, least setup slack +456 ps, least hold slack +1 ps | `make pnr`, design notes (Layouts) |
+| Layout of `sfec_ldcore`, whole at 32 lanes | clean | clean on release 1.0, least setup slack +456 ps, least hold slack +1 ps; on this tree stopped in detailed routing for time, +460.9 ps and +5.1 ps after global routing | `make pnr`, design notes (Layouts, Layout status) |
 | Layout of `sfec_ldenc`, 5 pieces | clean | clean, least setup slack +339 ps, least hold slack +2 ps | `make pnr`, design notes (Layouts) |
 | Layout of `sfec_pfront`, 4 pieces | clean | clean, least setup slack +292 ps, least hold slack +0.3 ps | `make pnr`, design notes (Layouts) |
 | Layout of `sfec_pscl`, 8 pieces at 16 lanes and N up to 256, `sfec_pscl_llr` at 8 lanes | clean | clean, least setup slack +15 ps, least hold slack +3 ps | `make pnr`, design notes (Layouts) |
@@ -129,7 +130,7 @@ and `syn/constraint.sdc`, the large units in pieces and `sfec_ldcore`, `sfec_ldc
 ## Known issues
 
 - The orthogonal row pairs of BG1, the rest of release 1.1, are not built, so rows 20 to 45 still issue one circulant a cycle (design review, Review of the orthogonal row pairs).
-- The full-size and reduced-top syntheses, the gate-level runs and the layout of `sfec_ldctl` predate the write bypass and were not run on this tree (Sign-off).
+- The full-size and reduced-top syntheses, the gate-level runs and the layouts of `sfec_ldctl` and `sfec_ldcore` predate the write bypass and have no complete run on this tree (Sign-off).
 - `sfec_pscl_llr` is laid out whole at 8 processing elements per path only, as at 16 its 22,837 ports without the lanes need a die that did not route in 21.7 GB (design notes, Layout pieces).
 - The full-size top has no gate-level run, as its netlist needs about 32 GB in Icarus (verification notes, Gate-level tests).
 - The DMA read buffer's half-cycle read address path is the worst path of both tops (design notes, Top-level synthesis).
