@@ -1159,9 +1159,11 @@ states that no reset precedes, where a drain check reads the bits. ``formal-m57`
 builds a miter of the scheduler and its faulty copy in one elaboration, starts both in
 the same state during a reset and compares the whole register state, written out in
 the wrapper, in every cycle. A table read past its end is undefined in the proof, so
-``setundef -zero`` gives both copies the same value there, as the same logic would. The
-proof took 8 min 51 s (14.8 processor-minutes) on a loaded machine. With the copy of
-M59 in place of M57, the same job fails at step 1.
+``setundef -zero`` gives both copies the same value there, as the same logic would. With
+Bitwuzla the proof takes 2 min 26 s (155 processor-seconds) on a busy 8-core machine.
+Yices took 8 min 51 s there, and on CI's two cores it ran past the 15-minute limit of
+the formal targets. With the copy of M59 in place of M57, the same job fails at step 1
+in 32 seconds.
 
 Coverage
 --------

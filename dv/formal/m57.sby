@@ -3,7 +3,8 @@ mode prove
 depth 6
 
 [engines]
-smtbmc yices
+# Yices took four times as long and ran past the time limit on two cores
+smtbmc bitwuzla
 
 [script]
 read_slang -DFORMAL sfec_pkg.sv sfec_tables_pkg.sv sfec_shift_modulo.sv sfec_ld_pkg.sv sfec_order_pkg.sv sfec_ldctl_gen.sv sfec_ldctl_sched.sv sfec_ldctl_sched_m57.sv sfec_ldctl_sched_m57_formal.sv --top sfec_ldctl_sched_m57_formal
