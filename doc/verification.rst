@@ -62,11 +62,23 @@ Running the tests
   formal-dma_read`` (340 processor-seconds), ``make mutant-M35`` and ``mutant-M36``
   (303 and 287, each recompiling the encoder's files of the top) and ``make
   formal-host_fetch`` (130).
-- An earlier run of this tree's ``rtl/`` took 75 min 33 s beside the full-size
+- An earlier run of the release's ``rtl/`` took 75 min 33 s beside the full-size
   synthesis on the other six cores, at 123.2 processor-minutes against the 66.8
   above, because sharing the machine slows the two cores well below their idle speed.
 - The targets' 66.8 processor-minutes alone need more than half an hour on two cores,
   so CI misses the half-hour aim of the requirements.
+- With the write bypass, ``.ci/run`` on a clean clone of commit cb93381 on two cores
+  (``taskset -c 0,1``) of the idle 8-core machine, empty home folder, 1-minute load
+  average 0.78 at the start, was stopped after 77 minutes with 119 of its 189 targets
+  done in 108.9 processor-minutes. One had failed, ``mutant-M57``, whose proof with
+  Yices ran past the 15-minute limit. That day the machine ran the same targets about
+  1.7 times slower than for the release figure (``formal-dma_read`` 621
+  processor-seconds against 365). After the proof moved to Bitwuzla, ``.ci/run`` on a
+  clean clone of commit 0ab8841 on all eight cores, empty home folder, 1-minute load
+  average 3.69 at the start from the stopped run, took 27 min 40 s, and all 189 targets
+  passed (176.8 processor-minutes, the cores shared by up to 20 processes). Coverage
+  was 95.5% of lines (3,015 of 3,157), 98.5% of branches (2,134 of 2,166) and every
+  cover point. No two-core figure of this tree was measured.
 
 Reference model
 ---------------
@@ -1232,7 +1244,8 @@ DMA read side and of the list decoder are also bound into the ``test-dma`` and
      - the engine starts a group of two packed blocks
    * - ``c_pack_four``
      - the engine starts a group of four packed blocks
-   * - ``c_bypass_distance1`` to ``c_bypass_distance4``
+   * - ``c_bypass_distance1``, ``c_bypass_distance2``, ``c_bypass_distance3``,
+       ``c_bypass_distance4``
      - the scheduler issues a bypassed read one, two, three and four cycles after the
        write decision of its column
    * - ``c_bypass_refused``

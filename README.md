@@ -121,11 +121,11 @@ and `syn/constraint.sdc`, the large units in pieces and `sfec_ldcore`, `sfec_ldc
 | Layout of `sfec_penc`, 3 pieces | clean | clean, least setup slack +143 ps, least hold slack +3 ps | `make pnr`, design notes (Layouts) |
 | Gate-level test on the reduced top's netlist | test `gate` passes | passes, 7 jobs in 2,190 cycles as on the RTL, commit a0e96f6 (release 1.0) | `make gate-test` |
 | Gate-level reset from X on that netlist | every control output known | all known, ID read after 86 cycles, commit a0e96f6 (release 1.0) | `make gate-reset` |
-| Line and branch coverage, cover points | 90% each, all | 95.5% of lines (2,997 of 3,139) and 98.5% of branches (2,120 of 2,152), lowest unit `common`, 84.0% and 95.2%; 33 of 33 cover points | `make coverage-check` in `make ci` |
+| Line and branch coverage, cover points, this tree | 90% each, all | 95.5% of lines (3,015 of 3,157) and 98.5% of branches (2,134 of 2,166), lowest unit `common`, 84.0% and 95.2%; every cover point of the plan | `make coverage-check` in `make ci` |
 | Planted faults M01 to M61 (M55, M56 placed by hand), this tree | caught or equivalent, two waived at most | all caught but M05, M06, M32, M38 (equivalent by eqy), M33, M57 (unobservable by SymbiYosys), M18, M30 (waived) | `make mutant-<id>` in `make ci` |
 | Proofs of host completions, FIFOs, M33, M57, this tree | proof | proved for traces of any length | `make formal-host_cpl`, `formal-fifo`, `formal-m33`, `formal-m57` |
 | Proofs of fetch, DMA read order, HARQ interlock, this tree | proof | bounded, 16, 14 and 12 cycles from reset | `make formal-host_fetch`, `formal-dma_read`, `formal-harq` |
-| CI on a clean clone, two cores | half an hour (aim) | 41 min 4 s, 182 of 182 targets passed, commit 8abe525, nothing else running, 1-minute load average 0.00 at the start, 8-core machine | `.ci/run` under `taskset -c 0,1` |
+| CI on a clean clone, two cores | half an hour (aim), 60 minutes at most | release 1.0: 41 min 4 s, 182 of 182 targets passed, commit 8abe525, nothing else running, 1-minute load average 0.00 at the start, 8-core machine; this tree: not measured on two cores (a run of commit cb93381 was stopped at 77 min with 119 of 189 targets done), 27 min 40 s on all eight cores of commit 0ab8841, 189 of 189 passed, 1-minute load average 3.69 at the start | `.ci/run` under `taskset -c 0,1` |
 
 ## Known issues
 
@@ -139,7 +139,7 @@ and `syn/constraint.sdc`, the large units in pieces and `sfec_ldcore`, `sfec_ldc
 - The fetch, DMA read and HARQ interlock proofs are bounded, as longer runs gave no result in time (verification notes, Formal proofs).
 - `make formal-harq` reads a plain stand-in for the grouped HARQ beat buffers, as no property reads their data (verification notes, Formal proofs).
 - M33's proof leaves one step argued, and M44 is caught only by an assertion, as it does not show at the ports (verification notes, Planted-fault results).
-- CI takes 41 min 4 s on two idle cores against its half-hour aim, as its targets need 66.8 processor-minutes (verification notes, Running the tests).
+- CI has no two-core figure on this tree, and a two-core run of an earlier commit of it passed 60 minutes with 119 of 189 targets done, on a machine that ran the same targets about 1.7 times slower than for release 1.0's 41 min 4 s (verification notes, Running the tests).
 - The BG2 R = 0.9 gap meets 0.25 dB on the point estimate only, as the target lies within one standard deviation (verification notes, Reference model).
 - A ring whose `DESC_PROD` or `CPL_CONS` moves backwards every second cycle waits until those writes stop (interface specification, Arbitration).
 - A combining job on another region, rung before the job setting the HARQ sticky flag completes, may combine or fail (verification notes, Top-level harness).
