@@ -66,17 +66,25 @@ module sfec_ldctl_dispatch
   end
 
   // OPEN GROUP
-  // The last group started stays open for compatible blocks until it is full, an
-  // incompatible block arrives, or its engine is idle with no compatible block waiting.
-  logic                 open_valid;
-  logic                 open_engine;
-  logic                 open_bank;
-  pack_e                open_pack;
-  logic  [RowWidth-1:0] open_rows;
-  logic  [         2:0] open_count;
-  logic                 compatible;
-  logic                 joins;
-  logic                 close;
+  // The last group started stays open for compatible blocks until it is full or an
+  // incompatible block starts. On an idle engine it closes only after HoldCycles cycles
+  // without a new block, because rate recovery and HARQ leave up to 11 idle cycles
+  // between two blocks that follow each other.
+  localparam int unsigned HoldCycles = 16;
+  localparam int unsigned HoldWidth = $clog2(HoldCycles + 1);
+
+  logic                  open_valid;
+  logic                  open_engine;
+  logic                  open_bank;
+  pack_e                 open_pack;
+  logic  [ RowWidth-1:0] open_rows;
+  logic  [          2:0] open_count;
+  logic                  compatible;
+  logic                  close;
+  logic                  close_incompatible;
+  logic                  close_hold;
+  logic  [HoldWidth-1:0] hold_count;
+  logic                  held;
 
   assign open_pack = bank_cmd[open_engine][open_bank].pack;
   assign open_rows = bank_cmd[open_engine][open_bank].rows;
@@ -104,7 +112,6 @@ module sfec_ldctl_dispatch
   pack_e new_pack;
 
   assign starts = llr_valid && llr_sop && !loading;
-  assign joins = starts && compatible;
   // Nothing is taken while the bank states are in reset.
   assign llr_ready = rst_n && (loading || (llr_sop && (compatible || any_free)));
   assign accept = llr_valid && llr_ready;
@@ -171,8 +178,21 @@ module sfec_ldctl_dispatch
   assign full = filled && ((bank_count[beat_engine][beat_bank] + 1'b1) == capacity_of(
       bank_cmd[beat_engine][beat_bank].pack
   ));
-  assign close = open_valid && !loading &&
-      ((starts && !compatible) || (!engine_busy[open_engine] && !joins));
+  assign held = (hold_count == HoldWidth'(HoldCycles));
+  assign close_incompatible = open_valid && !loading && starts && !compatible;
+  assign close_hold = open_valid && !loading && !starts && !engine_busy[open_engine] && held;
+  assign close = close_incompatible || close_hold;
+
+  // HOLD
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_count <= '0;
+    end else if (filled) begin
+      hold_count <= '0;
+    end else if (open_valid && !held) begin
+      hold_count <= hold_count + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (accept && llr_sop) begin
