@@ -446,7 +446,7 @@ sfec_ldctl
   loading, full or decoding. A new group takes a free bank, preferring an engine with
   both banks free. The last group started stays open for blocks with the same base
   graph, Z and iteration limit. It closes when it is full, when a block of other
-  parameters arrives, or when its engine is idle and no block waits.
+  parameters starts, or after a hold on an idle engine (Hold, below).
   Four blocks share a bank when Z is at most a quarter of the lanes and two when Z
   is at most half, each in its own segment of whole 32-lane groups. Each segment
   keeps its job, index, K', CRC, row count and early-termination flag, and the
@@ -532,17 +532,33 @@ sfec_ldctl
 - Four read-outs still cost about 116 cycles a group on top of the decode, because
   the CRC unit checks one segment at a time. No read-out of the Z = 96
   retransmission run waits for free quarters.
-- With the write bypass, an engine takes a Z = 96 group every 814 cycles or so, which
-  is faster than rate recovery fills the next bank. The engine then often goes idle
-  while its next bank loads, and the dispatch closes that group in the gap of one to
-  eight cycles between two blocks of the stream, because its "no block waits" test
-  looks only at the current cycle. In ``make test-top-throughput-z96`` 18 of 61 groups
-  closed early (4 of 52 in release 1.0) and a group held 3.28 blocks on average
-  against 3.85, and each such group still decodes as long as a full one, so the run
-  fell from 124 to 130 cycles a block. In a trial on a copy of the tree, closing an
-  idle group only after 16 cycles without a new block gave 109 cycles a block, with
-  every group full, and left the Z = 192 and Z = 384 runs as they were. The change is
-  not in this tree (README, Known issues).
+- Hold. A group that is not full closes on an idle engine only after ``HoldCycles``
+  = 16 cycles (``sfec_ldctl_dispatch``) in which no block started. When the last beat
+  of its last block is taken in cycle t, the group closes in the first cycle from
+  t + 17 on in which its engine is idle and no block starts. A compatible block that
+  starts before then joins the group, and the hold starts again after its last beat.
+  A block of other parameters closes the group in the cycle it starts, a group closes
+  with the last beat that fills it, and an unpacked block is a full group of one, so
+  none of these waits for the hold. On a busy engine the group stays open as before,
+  because the engine could not take it anyway.
+- The hold bounds the wait for a block that does not come. Against closing at once, a
+  group that gets no further block closes at most 16 cycles later, so the last block of
+  a run starts its decode, and completes, at most 16 cycles later than without the hold.
+- The value covers the gaps of a running stream. Rate recovery and HARQ leave 2 to 11
+  idle cycles between the last beat of one block and the first beat of the next when
+  the next block is ready, and 38 cycles or more when rate recovery has fallen behind
+  (Z = 96 in ``make test-top-throughput-z96``). With the write bypass an engine takes a
+  Z = 96 group every 814 cycles or so, faster than rate recovery fills its next bank,
+  so the engine is often idle while that bank loads. A group that closed in one of the
+  short gaps ran with fewer blocks and still decoded as long as a full one. A hold of
+  16 cycles spans the longest short gap with margin and costs the last group of a run
+  about 2% of a Z = 96 decode.
+- Measured in ``make test-top-throughput-z96``, the timed run closed 50 groups, every
+  one full, at 109 cycles a block (6.39 Gb/s, both engines 92.9% busy). Without the hold
+  it closed 61 groups, 18 of them early, with 3.28 blocks a group at 130 cycles a block
+  (5.35 Gb/s), and release 1.0 ran at 124 cycles a block (5.64 Gb/s). At Z = 192 every
+  group fills with or without the hold (``make test-top-throughput-z192``, 196 cycles a
+  block against 198), and the unpacked runs at Z = 384 take the same cycles as before.
 - Each quarter array (96 x 22 bits at 384 lanes) is below the RAM wrapper's limit of
   4,096 bits and is built from flops, where the single buffer took register-file
   macros. The eight arrays of the two engines add about 11,000 um2 to

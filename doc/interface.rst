@@ -190,7 +190,13 @@ Global registers
      - code blocks decoded by both engines
 
 An LDPC engine decodes up to four code blocks of the same base graph, Z and
-``max_iter`` together, four when Z is at most 96 and two when Z is at most 192. When a block may stop, its hard decisions are read out of the
+``max_iter`` together, four when Z is at most 96 and two when Z is at most 192. Blocks
+join the last group started until it is full or a block of other parameters starts,
+which begins a new group. A group that is not full is closed when its engine is idle
+and a hold of 16 cycles has passed with no new block. If the last llr beat of its
+last block is taken in cycle t, that is the first cycle from t + 17 on in which the
+engine is idle and no block starts. The last block of a run therefore starts its
+decode at most 16 cycles later than its engine could take it. When a block may stop, its hard decisions are read out of the
 engine, and the read-out ends at the block's CRC verdict. The hard decisions then wait
 in the engine's output buffer until desegmentation has taken the block's last 64-bit
 beat. A read-out needs room in that buffer in proportion to the block's lanes (all of

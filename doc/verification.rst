@@ -538,6 +538,36 @@ every decode holds one unpacked block at the case's Z, there is one span a block
 and each span equals the count. The reduced and gate-level builds link the same
 harness without the probe, and none of their tests reads the spans.
 
+Group closes
+~~~~~~~~~~~~
+
+A second probe (``dv/tb/sfec_probe_group.sv``) is bound into ``sfec_ldctl_dispatch``
+and reports every group as it closes through ``sfec_group_close``. The harness keeps
+the reports in ``group_closes`` (``dv/tb/tb.h``), one ``GroupClose`` each, in closing
+order. An unpacked block is reported as a full group of one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``cycle``
+     - harness cycle in which the dispatch closed the group
+   * - ``engine``, ``bank``
+     - where the group was loaded
+   * - ``segments``
+     - blocks in the group
+   * - ``capacity``
+     - blocks a bank takes at the group's Z (1, 2 or 4)
+   * - ``reason``
+     - ``GroupReason::full``, ``GroupReason::incompatible`` (a block of other
+       parameters started) or ``GroupReason::hold`` (idle engine after the hold)
+   * - ``z``, ``max_iter``
+     - the group's lifting size and iteration limit
+   * - ``wait``
+     - cycles from the cycle that took the last beat of the group's last block to the
+       close, 0 for a full group and at least 17 for a close by the hold
+
 Unit testbenches
 ----------------
 
@@ -1250,6 +1280,14 @@ DMA read side and of the list decoder are also bound into the ``test-dma`` and
        write decision of its column
    * - ``c_bypass_refused``
      - a read waits on a write in the bypass window that skipped a running segment
+   * - ``c_close_full``
+     - the dispatch closes a packed group with the last beat that fills it
+   * - ``c_close_incompatible``
+     - the dispatch closes a packed group that is not full because a block of other
+       parameters starts
+   * - ``c_close_hold``
+     - the dispatch closes a packed group that is not full on an idle engine after the
+       hold
    * - ``c_polar_repeat``, ``c_polar_puncture``, ``c_polar_shorten``
      - a polar code is built with repetition, puncturing or shortening
    * - ``c_polar_pc_weighted``, ``c_polar_pc_unweighted``

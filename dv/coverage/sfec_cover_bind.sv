@@ -50,6 +50,17 @@ bind sfec_ldctl_sched sfec_cover_ldctl_sched #(
     .bypass_source(bypass_source)
 );
 
+bind sfec_ldctl_dispatch sfec_cover_ldctl_dispatch #(
+    .PackOne(PACK_ONE)
+) u_cover (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .full              (full),
+    .full_pack         (bank_cmd[beat_engine][beat_bank].pack),
+    .close_incompatible(close_incompatible),
+    .close_hold        (close_hold)
+);
+
 bind sfec_polar_build sfec_cover_polar_build u_cover (
     .clk            (clk),
     .rst_n          (rst_n),

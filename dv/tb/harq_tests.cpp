@@ -3,6 +3,7 @@
 #include <cstdlib>
 #include <functional>
 
+#include "dispatch.h"
 #include "env.h"
 #include "sfec_regs.h"
 
@@ -695,8 +696,9 @@ void test_payload_error_multi(Env& env) { payload_error_held(env, 2); }
 
 // THROUGHPUT OF RETRANSMISSIONS
 // The first transmissions fill the soft buffers and are not timed. The counters are cleared
-// before the retransmissions are posted.
-void test_retx_throughput(Env& env) {
+// before the retransmissions are posted. Packed runs also report the blocks a group from the
+// group probe, and a run with a throughput target fails below it.
+void retx_throughput(Env& env, bool packed, double target_gbps) {
   start_case(env, 5);
   env.set_memory_throughput();
   env.doorbell_batch = 32;
@@ -742,10 +744,14 @@ void test_retx_throughput(Env& env) {
   const char* name = env.sim.test_name.c_str();
   printf("%s %llu blocks after %u fill blocks, %u cycles, %.0f cycles per block\n", name, (unsigned long long)blocks,
          decoded_before, cycles, double(cycles) / blocks);
-  printf("%s decoded %.3f Gb/s at 333 MHz\n", name, gbps);
+  if (target_gbps > 0)
+    printf("%s decoded %.3f Gb/s at 333 MHz (target >= %.2f)\n", name, gbps, target_gbps);
+  else
+    printf("%s decoded %.3f Gb/s at 333 MHz\n", name, gbps);
   printf("%s engine 0 busy %.1f%%, engine 1 busy %.1f%% (target >= 85%% each)\n", name,
          pct0, pct1);
   if (decoded != blocks) env.sim.fail("BLOCKS_DECODED is %u after %llu blocks", decoded, (unsigned long long)blocks);
+  if (packed) report_groups(env, clear_cycle, blocks);
 
   // An engine holds a block only after the block's first LLR read was issued and before the
   // last payload write was answered.
@@ -762,7 +768,18 @@ void test_retx_throughput(Env& env) {
     fflush(stdout);
     std::_Exit(1);
   }
+  if (target_gbps > 0 && !(gbps >= target_gbps)) {
+    printf("FAIL %s: decoded %.3f Gb/s, below the target of %.2f Gb/s\n", name, gbps, target_gbps);
+    fflush(stdout);
+    std::_Exit(1);
+  }
 }
+
+void test_retx_throughput(Env& env) { retx_throughput(env, false, 0.0); }
+
+// Release 1.0 decoded the Z = 96 run at 5.64 Gb/s
+void test_z96_throughput(Env& env) { retx_throughput(env, true, 5.64); }
+void test_z192_throughput(Env& env) { retx_throughput(env, true, 0.0); }
 
 const std::vector<TestEntry> kHarqTests = {
     {"harq-ring-order", test_ring_order, 1000000},
@@ -776,8 +793,8 @@ const std::vector<TestEntry> kHarqTests = {
     {"harq-payload-error-held", test_payload_error_held, 400000},
     {"harq-payload-error-multi", test_payload_error_multi, 400000},
     {"throughput-retx1", test_retx_throughput, 1500000},
-    {"throughput-z96", test_retx_throughput, 1500000},
-    {"throughput-z192", test_retx_throughput, 1500000},
+    {"throughput-z96", test_z96_throughput, 1500000},
+    {"throughput-z192", test_z192_throughput, 1500000},
     {"throughput-combine", test_retx_throughput, 1500000},
 };
 

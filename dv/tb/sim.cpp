@@ -7,8 +7,12 @@
 #include "tb.h"
 #include "../coverage/sfec_coverage.h"
 
+// Cycle stamp of the group probe's reports
+static const Sim* group_clock = nullptr;
+
 // SIMULATION CORE
 Sim::Sim(int argc, char** argv, uint64_t seed) : context(new VerilatedContext), rng(seed) {
+  group_clock = this;
   context->commandArgs(argc, argv);
   context->fatalOnError(false);
   top.reset(new Vsfec_top(context.get()));
@@ -18,6 +22,7 @@ Sim::Sim(int argc, char** argv, uint64_t seed) : context(new VerilatedContext), 
 }
 
 Sim::~Sim() {
+  group_clock = nullptr;
   top->final();
   sfec_write_coverage(context.get());
 }
@@ -85,6 +90,15 @@ std::vector<DecodeSpan> decode_spans;
 
 extern "C" void sfec_decode_span(int engine, int cycles, int z, int single) {
   decode_spans.push_back({engine, uint32_t(cycles), uint32_t(z), single != 0});
+}
+
+// GROUP CLOSES
+std::vector<GroupClose> group_closes;
+
+extern "C" void sfec_group_close(int engine, int bank, int segments, int capacity, int reason, int z, int max_iter,
+                                 int wait) {
+  group_closes.push_back({group_clock ? group_clock->cycle : 0, engine, bank, segments, capacity, GroupReason(reason),
+                          uint32_t(z), uint32_t(max_iter), uint32_t(wait)});
 }
 
 // SPARSE MEMORY

@@ -70,6 +70,23 @@ struct DecodeSpan {
 };
 extern std::vector<DecodeSpan> decode_spans;
 
+// GROUP CLOSES
+// The probe bound into the dispatch of the RTL top reports a group when it closes, an
+// unpacked block included, as a group of one that closes full.
+enum class GroupReason { full, incompatible, hold };
+struct GroupClose {
+  uint64_t cycle;  // harness cycle in which the dispatch closed the group
+  int engine;
+  int bank;
+  int segments;  // blocks in the group
+  int capacity;  // blocks a bank takes at this Z: 1, 2 or 4
+  GroupReason reason;
+  uint32_t z;
+  uint32_t max_iter;
+  uint32_t wait;  // cycles from the last beat of its last block to the close, 0 when full
+};
+extern std::vector<GroupClose> group_closes;
+
 // SPARSE MEMORY
 class Memory {
  public:

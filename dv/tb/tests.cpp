@@ -4,6 +4,7 @@
 
 #include "env.h"
 #include "cover.h"
+#include "dispatch.h"
 #include "encode.h"
 #include "polar.h"
 #include "sfec_regs.h"
@@ -931,6 +932,8 @@ const std::vector<TestEntry> kTests = {
     {"dr1-all-slots", test_all_slots, 3000000},
     {"doorbell-storm", test_doorbell_storm, 400000},
     {"enc-short", test_encode_case, 8000},
+    {"dispatch-hold-z96", test_dispatch_hold, 400000},
+    {"dispatch-hold-z192", test_dispatch_hold, 400000},
 };
 
 }  // namespace

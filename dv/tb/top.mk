@@ -2,7 +2,7 @@
 TOPTB_DIR  := $(BUILD)/toptb
 TOPTB_BIN  := $(TOPTB_DIR)/obj/Vsfec_top
 TOPTB_SRCS := $(wildcard dv/tb/*.cpp)
-TOPTB_PROBES := dv/tb/sfec_probe_span.sv
+TOPTB_PROBES := dv/tb/sfec_probe_span.sv dv/tb/sfec_probe_group.sv
 TOPTB_DEPS := $(TOPTB_SRCS) $(wildcard dv/tb/*.h) dv/tb/top.vlt include/sfec_regs.h
 TOPTB_FLAGS ?=
 
@@ -40,6 +40,10 @@ TOPTB_LIST += doorbell-storm:159
 
 # Unpacked decodes of all 46 rows
 TOPTB_LIST += cycles-46:162
+
+# Packed groups closing full, on an incompatible block and after the hold on an idle engine,
+# read from the group probe
+TOPTB_LIST += dispatch-hold-z96:163 dispatch-hold-z192:164
 
 # Tests that compare every decode span with the cycle model of the order tables, with the base
 # graph, rows and iterations of their blocks. The count is taken from the committed tables when
