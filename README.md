@@ -5,8 +5,8 @@ Soltau-FEC is a 5G NR channel-coding offload block in SystemVerilog. Software po
 512-bit AXI4 master port, runs the job and writes the results and a completion record
 back to memory. It runs on one clock, targeting 333 MHz on ASAP7. Release 1.0 is
 commit e8472d6. This tree adds the write-path bypass of the LDPC engines, the first part
-of the orthogonal row pairs of BG1 that release 1.1 is to bring. The pairs themselves
-are not built yet.
+of the orthogonal row pairs of BG1 that release 1.1 is to bring, and a hold before a
+packed group closes on an idle engine. The pairs themselves are not built yet.
 
 Ring 0 decodes LDPC transport blocks through two 384-lane layered decoders with HARQ
 combining, ring 1 encodes them, ring 2 decodes UCI polar codewords with an eight-path
@@ -36,7 +36,8 @@ list decoder and ring 3 encodes DCI and PBCH polar codewords.
 - LDPC decode: TB planning after TS 38.212 with limited-buffer rate matching, rate
   recovery at 32 LLRs a cycle, HARQ combining at 6 bits per LLR with a
   read-after-write interlock, two layered min-sum engines with early termination,
-  packing of small-Z blocks and a write-path bypass that lets a read follow the write
+  packing of small-Z blocks (a group that is not full closes on an idle engine after
+  16 cycles without a new block) and a write-path bypass that lets a read follow the write
   decision of its column by one cycle, and TB CRC over blocks that finish out of order.
 - LDPC encode: segmentation, extension rows only as far as E reaches, rate matching
   and the bit interleaver.
@@ -81,8 +82,8 @@ target names are in the design notes (Measured results).
 | The same blocks as RV2 retransmissions, Ncb 9,600 | 85% | 7.55 Gb/s (74,315 cycles), 97.6% and 97.6% | `make test-top-throughput-retx` |
 | 200 one-block retransmissions, Z = 384 | 85% | 7.55 Gb/s (74,331 cycles), 97.5% and 97.5% | `make test-top-throughput-retx1` |
 | 25 combine-only TBs of eight blocks, Z = 384 | 85% | 7.55 Gb/s (74,303 cycles), 97.6% and 97.6% | `make test-top-throughput-combine` |
-| 200 one-block retransmissions, Z = 96, four to a bank | 85% | 94.9% and 90.0%, 5.35 Gb/s, 130 cycles a block | `make test-top-throughput-z96` |
-| The same at Z = 192, two to a bank | 85% | 97.1% and 95.2%, 7.07 Gb/s, 198 cycles a block | `make test-top-throughput-z192` |
+| 200 one-block retransmissions, Z = 96, four to a bank | 85%, and 5.64 Gb/s (release 1.0) | 92.9% and 92.9%, 6.39 Gb/s, 109 cycles a block, 4.00 blocks a group | `make test-top-throughput-z96` |
+| The same at Z = 192, two to a bank | 85% | 95.9% and 95.9%, 7.12 Gb/s, 196 cycles a block, 2.00 blocks a group | `make test-top-throughput-z192` |
 | Busy counter rise in three 12,000-cycle W stalls | blocks inside times cycles a block | 2,346, 2,449 and 2,474 against 7,250 each (5.21 Gb/s, 67.3% busy, targets not applied) | `make test-top-throughput-stall` |
 | LDPC BLER 1e-2 gap to py3gpp, 8 iterations, BG1 R = 1/3, 1/2, 0.9 and BG2 R = 1/3, 1/2, 1,400 frames a point | 0.25 dB | −0.17, −0.07, +0.03 and −0.07, −0.01 dB (about ±0.05 dB) | `make bler` |
 | The same, BG2 R = 0.9 | 0.25 dB | +0.247 ± 0.018 dB (model 5.544 ± 0.011, py3gpp 5.297 ± 0.014 dB), model of commit b013034 | `make bler-precise` |
@@ -106,7 +107,7 @@ and `syn/constraint.sdc`, the large units in pieces and `sfec_ldcore`, `sfec_ldc
 | --- | --- | --- | --- |
 | Synthesis of `sfec_top`, 384 lanes, slow corner, before placement | 3.0 ns | met, +445.8 ps, 2,885,491 cells, 1,059 macros, commit 8abe525 (release 1.0) | `make synth` |
 | Synthesis of the reduced top | 3.0 ns | met, +445.8 ps, 1,172,498 cells, commit a0e96f6 (release 1.0) | `make synth SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` |
-| Synthesis of `sfec_ldctl` and `sfec_ldcore`, 384 lanes, this tree | 3.0 ns | met, +801.9 ps and +226.2 ps | `make synth SFEC_TOP=sfec_ldctl`, `SFEC_TOP=sfec_ldcore` |
+| Synthesis of `sfec_ldctl` and `sfec_ldcore`, 384 lanes, with the write bypass, before the dispatch's hold | 3.0 ns | met, +801.9 ps and +226.2 ps | `make synth SFEC_TOP=sfec_ldctl`, `SFEC_TOP=sfec_ldcore` |
 | Layout of `sfec_host`, whole | clean | clean, least setup slack +643.8 ps, least hold slack +0.7 ps | `make pnr`, design notes (Layouts) |
 | Layout of `sfec_tbcrc_enc`, whole | clean | clean, least setup slack +519.0 ps, least hold slack +3.5 ps | `make pnr`, design notes (Layouts) |
 | Layout of `sfec_dma`, 2 pieces | clean | clean, least setup slack +262 ps, least hold slack +4 ps | `make pnr`, design notes (Layouts) |
@@ -125,7 +126,7 @@ and `syn/constraint.sdc`, the large units in pieces and `sfec_ldcore`, `sfec_ldc
 | Planted faults M01 to M61 (M55, M56 placed by hand), this tree | caught or equivalent, two waived at most | all caught but M05, M06, M32, M38 (equivalent by eqy), M33, M57 (unobservable by SymbiYosys), M18, M30 (waived) | `make mutant-<id>` in `make ci` |
 | Proofs of host completions, FIFOs, M33, M57, this tree | proof | proved for traces of any length | `make formal-host_cpl`, `formal-fifo`, `formal-m33`, `formal-m57` |
 | Proofs of fetch, DMA read order, HARQ interlock, this tree | proof | bounded, 16, 14 and 12 cycles from reset | `make formal-host_fetch`, `formal-dma_read`, `formal-harq` |
-| CI on a clean clone, two cores | half an hour (aim), 60 minutes at most | release 1.0: 41 min 4 s, 182 of 182 targets passed, commit 8abe525, nothing else running, 1-minute load average 0.00 at the start, 8-core machine; this tree: not measured on two cores (a run of commit cb93381 was stopped at 77 min with 119 of 189 targets done), 27 min 40 s on all eight cores of commit 0ab8841, 189 of 189 passed, 1-minute load average 3.69 at the start | `.ci/run` under `taskset -c 0,1` |
+| CI on a clean clone, two cores | half an hour (aim), 60 minutes at most | release 1.0: 41 min 4 s, 182 of 182 targets passed, commit 8abe525, nothing else running, 1-minute load average 0.00 at the start, 8-core machine; commit 8b77099 (the write bypass): 35 min 42 s on two cores, 189 of 189 passed, 70.8 processor-minutes, 8-core machine whose other six cores ran simulations throughout (1-minute load average 2 to 12), so not an idle figure; the dispatch's hold: not measured on two cores | `.ci/run` under `taskset -c 0,1` |
 
 ## Known issues
 
@@ -139,14 +140,14 @@ and `syn/constraint.sdc`, the large units in pieces and `sfec_ldcore`, `sfec_ldc
 - The fetch, DMA read and HARQ interlock proofs are bounded, as longer runs gave no result in time (verification notes, Formal proofs).
 - `make formal-harq` reads a plain stand-in for the grouped HARQ beat buffers, as no property reads their data (verification notes, Formal proofs).
 - M33's proof leaves one step argued, and M44 is caught only by an assertion, as it does not show at the ports (verification notes, Planted-fault results).
-- CI has no two-core figure on this tree, and a two-core run of an earlier commit of it passed 60 minutes with 119 of 189 targets done, on a machine that ran the same targets about 1.7 times slower than for release 1.0's 41 min 4 s (verification notes, Running the tests).
+- CI has no idle two-core figure with the dispatch's hold. Commit 8b77099 took 35 min 42 s on two cores beside other simulations, and an earlier commit once passed 60 minutes on a slower day (verification notes, Running the tests).
 - The BG2 R = 0.9 gap meets 0.25 dB on the point estimate only, as the target lies within one standard deviation (verification notes, Reference model).
 - A ring whose `DESC_PROD` or `CPL_CONS` moves backwards every second cycle waits until those writes stop (interface specification, Arbitration).
 - A combining job on another region, rung before the job setting the HARQ sticky flag completes, may combine or fail (verification notes, Top-level harness).
 - A poison decision up to 2 cycles past the bound goes unseen in `test-top-harq-clear-flight` (verification notes, What is not verified).
 - A read by a HARQ_DEP job is named only where no other job in flight shares the beat, as all share one AXI ID (verification notes, Top-level harness).
 - The test `gate` misses some wrong build sizes and cannot run with N up to 128, because of its job sizes (verification notes, Gate-level tests).
-- Packed Z = 96 blocks reach 5.35 Gb/s against 5.64 in release 1.0, because the faster decode lets the dispatch close groups in the short gaps between blocks. A 16-cycle hold before an idle close gave 6.39 Gb/s in a trial but is not built (design notes, sfec_ldctl).
+- The dispatch's hold before an idle close has no planted faults, no unit synthesis of `sfec_ldctl` and no two-core CI figure yet (Sign-off).
 - A TB of more than nine 113-beat blocks, or three of 297, pays a HARQ write-back turn inside the TB (design notes, Batches).
 - A failing job still reads the stored HARQ values of its blocks already decided, which were read ahead (design notes, Batches).
 - The planner's time per TB is counted, not measured, at about 50 cycles for one block (design notes, sfec_tbcrc).
