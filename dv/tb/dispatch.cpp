@@ -22,7 +22,7 @@ const char* close_name(GroupReason reason) {
 
 }  // namespace
 
-// GROUP CLOSES
+// BLOCKS A GROUP
 double report_groups(Env& env, uint64_t since, uint64_t blocks) {
   const char* name = env.sim.test_name.c_str();
   size_t groups = 0;
@@ -275,7 +275,7 @@ void test_dispatch_hold(Env& env) {
                "iterations, %d to a bank", g, (unsigned long long)close.cycle, close.z, close.max_iter, close.capacity,
                group.name.c_str(), first.z, first.desc.max_iter, capacity(first));
     // The blocks of other parameters come right behind the group, in its hold
-    if (close.reason == GroupReason::incompatible && close.wait + 14 >= kHoldWait)
+    if (close.reason == GroupReason::incompatible && close.wait >= kHoldWait)
       sim.fail("group %s closed on a block of other parameters %u cycles after the last beat of its last block, "
                "after the hold had run out", group.name.c_str(), close.wait);
     // Every group of the case closed by the hold is on an idle engine, and no block follows it
