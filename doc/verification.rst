@@ -1536,9 +1536,20 @@ Test targets
        or when a busy count exceeds the cycles from the first LLR read of the timed jobs
        to their last payload write.
    * - ``test-top-throughput-z96``
-     - the same with 200 single-block retransmissions at Z = 96, packed four to a bank
+     - the same with 200 single-block retransmissions at Z = 96, packed four to a bank.
+       It also fails below release 1.0's 5.64 Gb/s, and reports blocks a group from the
+       group probe.
    * - ``test-top-throughput-z192``
-     - the same with 200 single-block retransmissions at Z = 192, packed two to a bank
+     - the same with 200 single-block retransmissions at Z = 192, packed two to a bank,
+       with blocks a group reported
+   * - ``test-top-dispatch-hold-z96``, ``test-top-dispatch-hold-z192``
+     - single-block jobs at Z = 96 and Z = 192 rung at chosen times, so that groups fill
+       in short gaps, close by the hold with fewer blocks after a long gap, and close on a
+       block of other parameters. Every close must match the case in segments, reason,
+       Z and iteration limit, a close by the hold must come 17 cycles after the last LLR
+       beat, and the last block must complete within 16 cycles of an identical block
+       closed without the hold. The test fails when the case lacks any of the three
+       kinds of close.
    * - ``test-top-throughput-combine``
      - 25 combine-only TBs of eight blocks at Z = 384 after an untimed first pass
    * - ``test-top-enc-basic``
