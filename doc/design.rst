@@ -546,13 +546,14 @@ sfec_ldctl
   a run starts its decode, and completes, at most 16 cycles later than without the hold.
 - The value covers the gaps of a running stream. Rate recovery and HARQ leave 2 to 11
   idle cycles between the last beat of one block and the first beat of the next when
-  the next block is ready, and 38 cycles or more when rate recovery has fallen behind
-  (Z = 96 in ``make test-top-throughput-z96``). With the write bypass an engine takes a
-  Z = 96 group every 814 cycles or so, faster than rate recovery fills its next bank,
-  so the engine is often idle while that bank loads. A group that closed in one of the
-  short gaps ran with fewer blocks and still decoded as long as a full one. A hold of
-  16 cycles spans the longest short gap with margin and costs the last group of a run
-  about 2% of a Z = 96 decode.
+  the next block is ready, and 38 cycles or more when rate recovery has fallen behind.
+  These gaps were measured at the dispatch input in ``make test-top-throughput-z96``
+  without the hold, by a probe that is not kept in the tree. With the write bypass an
+  engine takes a Z = 96 group every 814 cycles or so, faster than rate recovery fills
+  its next bank, so the engine is often idle while that bank loads. A group that
+  closed in one of the short gaps ran with fewer blocks and still decoded as long as a
+  full one. A hold of 16 cycles spans the longest short gap with margin and costs the
+  last group of a run about 2% of a Z = 96 decode.
 - Measured in ``make test-top-throughput-z96``, the timed run closed 50 groups, every
   one full, at 109 cycles a block (6.39 Gb/s, both engines 92.9% busy). Without the hold
   it closed 61 groups, 18 of them early, with 3.28 blocks a group at 130 cycles a block
