@@ -40,7 +40,10 @@ lint:
 elab:
 	mkdir -p $(BUILD)/elab
 	sed 's|build/elab/|$(BUILD)/elab/|' syn/elab.ys > $(BUILD)/elab/elab.ys
-	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s $(BUILD)/elab/elab.ys 2>&1 | tail -20
+	rm -f $(BUILD)/elab/yosys.log
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s $(BUILD)/elab/elab.ys > $(BUILD)/elab/yosys.out 2>&1 || \
+	  { tail -20 $(BUILD)/elab/yosys.out; exit 1; }
+	grep -q "^End of script" $(BUILD)/elab/yosys.log
 	! grep -E "^(Warning|ERROR)" $(BUILD)/elab/yosys.log | grep -v "Replacing memory"
 
 $(BUILD)/elab/files.f: FORCE
