@@ -1251,10 +1251,8 @@ Synthesis and timing
 
 ``make synth`` maps a unit or the top with Yosys (slang front end) and times the
 netlist with OpenROAD at the slow corner, 3.0 ns clock, before placement. The clock
-is ideal, wires use the wire-load model and ``rst_n`` is a false path, because the
-reset net is buffered only at placement and its timing is checked after layout. A
-unit alone has its interface ports at the top. Every port has a maximum and a minimum
-delay:
+is ideal and wires use the wire-load model. A unit alone has its interface ports at the
+top. Every port has a maximum and a minimum delay:
 
 .. list-table::
    :header-rows: 1
@@ -1264,14 +1262,24 @@ delay:
      - Minimum delay
    * - inputs except ``clk``
      - 900 ps (30% of the period)
-     - 500 ps
+     - 0 ps from the clock's arrival at the unit's flops
    * - outputs
      - 900 ps
-     - 20 ps
+     - 0 ps from the clock's arrival at the unit's flops
 
-The input minimum stands for a driving flop on the same clock tree, whose output
-changes no earlier than the tree's insertion delay. The figures are under Synthesis and
-layout results.
+Every flop of the block hangs on one balanced clock tree, so the minimum delays count
+from the clock's arrival at a flop of the unit (the reference pin in
+``syn/constraint.sdc``) rather than from the clock port. After clock-tree synthesis the
+propagated clock gives that arrival at each corner, and before it the arrival is zero.
+An input may change from then on and an output holds its value until then, so the hold
+of a path between two units is checked once, in the unit that receives it. The block's
+own ports follow the same rule (interface specification, Ports).
+
+``rst_n`` reaches every flop as one net, which Yosys leaves unbuffered. ``make synth``
+therefore leaves it out of the mapped netlist's figures and times it after the
+electrical repair has buffered it, with an input delay of 1,200 ps: the port's 900 ps
+and 300 ps for the wires of a tree across the die, which the wire-load model does not
+see. The figures are under Synthesis and layout results.
 
 Two rules keep the 384-lane engine in time and in reach of synthesis:
 

@@ -1,8 +1,12 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
-# The reset net is buffered only at placement, so before that its fanout dominates
-# every path it starts. Its timing is checked after layout.
+# RESET
+# The reset reaches every flop as one net, so its paths are left out of the mapped netlist's
+# figures and timed once the electrical repair below has buffered the net. They start 300 ps
+# later than the other inputs, which leaves room for the wires of a tree across the die that
+# the wire-load model does not see.
+set reset_input_max 1200
 set_false_path -from [get_ports rst_n]
 
 # MAPPED NETLIST
@@ -19,6 +23,8 @@ report_checks -scenes WC -path_delay max -group_path_count 2 -endpoint_path_coun
 # Yosys leaves some single gates driving dozens of macro pins. Sizing and buffering
 # them here, as placement would, keeps those slews out of the logic-depth figures.
 repair_design
+unset_path_exceptions -setup -from [get_ports rst_n]
+set_input_delay -max $reset_input_max -clock clk [get_ports rst_n]
 puts "after repair_design:"
 report_design_area
 report_worst_slack -max -digits 1
@@ -36,6 +42,13 @@ report_checks -scenes WC -path_delay max -group_path_count 3 -endpoint_path_coun
   -fields {fanout slew cap} -digits 1
 report_checks -scenes WC -path_delay max -from [all_registers -clock_pins] \
   -to [all_registers -data_pins] -group_path_count 3 -fields {fanout slew cap} -digits 1
+
+# RESET PATHS
+puts "reset input delay: $reset_input_max ps"
+report_checks -scenes WC -path_delay max -from [get_ports rst_n] -group_path_count 10 -format end \
+  -digits 1
+report_checks -scenes WC -path_delay max -from [get_ports rst_n] -group_path_count 1 \
+  -fields {fanout slew cap} -digits 1
 
 # HALF-CYCLE PATHS
 # Falling-edge registers leave half a cycle to the logic on each side of them.
