@@ -110,12 +110,15 @@ Reset
 -----
 
 While ``rst_n`` is low no port accepts or starts a transfer: ``s_axil_awready``,
-``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid`` and ``s_axil_rvalid`` are low,
-and every VALID of the memory port is low. Outstanding memory transactions are abandoned, so the memory system must be
-reset together with the block. Reset clears every register to the value given in
-the register map, so every ring is disabled with zero indices. An AXI4-Lite access
-presented in the first cycle after ``rst_n`` rises is served normally. RAM contents
-are not relied on after reset.
+``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid`` and ``s_axil_rvalid`` are
+low, and every VALID of the memory port is low. Outstanding memory transactions are
+abandoned, so the memory system must be reset together with the block. The
+register-port master must also be reset with the block, because an access accepted
+before the reset gets no response. Reset clears every register to the value given in
+the register map, so every ring is disabled with zero indices. Reset also empties the
+poison table, so a region that was poisoned or being written back must be written
+whole before it is combined again. An AXI4-Lite access presented in the first cycle
+after ``rst_n`` rises is served normally. RAM contents are not relied on after reset.
 
 Registers
 ---------
@@ -187,7 +190,8 @@ Global registers
      - ``BLOCKS_DECODED``
      - RO
      - 0
-     - code blocks decoded by both engines
+     - code blocks decoded by both engines. Blocks of jobs that complete with
+       AXI_ERROR or HARQ_DEP may be counted.
 
 An LDPC engine decodes up to four code blocks of the same base graph, Z and
 ``max_iter`` together, four when Z is at most 96 and two when Z is at most 192. Blocks
@@ -309,32 +313,34 @@ Requests that meet on a ring have these outcomes:
   past ``DESC_CONS`` is not defined.
 - ``CPL_CONS`` may be written at any time. Hardware fetches descriptor i only while
   i − ``CPL_CONS`` < S, so an unconsumed completion is never overwritten.
-- Clearing ``CTRL[0]`` stops further fetches of the ring. Descriptors already
-  fetched run to completion and are written normally.
+- After ``CTRL[0]`` is cleared, descriptors below the ``DESC_CONS`` read after the
+  write may still be read from memory, and they run to completion and are written
+  normally. No later one is fetched.
 - A descriptor slot rewritten by software after ``DESC_PROD`` covered it may be
   fetched with either content.
 - The completion of descriptor i is written only after every write of job i (data
   and HARQ) has its B response. ``CPL_PROD`` moves past i only after the completion
   record's own B response. Completions of one ring are written in index order.
 
-When a completion write receives SLVERR or DECERR, the ring's error bit is set and
-the ring halts: it fetches no more descriptors, and completions of its jobs still in
-flight are discarded when they arrive, so ``CPL_PROD`` stops at the failed record.
-A record accepted before the halt may still be written to its slot, but
-``CPL_PROD`` does not pass the failed record. ``CMD[1]`` clears the error bit, and
-only ``CMD[0]`` or reset ends the halt. Software recovers by disabling the ring, waiting
-for ``RING_STATUS.busy`` to clear, and writing ``CMD[0]``.
+When a completion write receives SLVERR or DECERR, the ring's error bit is set and the
+ring halts: it fetches no more descriptors, and completions of its jobs still in
+flight are discarded when they arrive, so ``CPL_PROD`` stops at the failed record. A
+record accepted before the halt may still be written to its slot, but ``CPL_PROD``
+does not pass the failed record. Jobs whose completions are discarded run to the end,
+with their payload and HARQ writes and their poison decisions. ``CMD[1]`` clears the
+error bit, and only ``CMD[0]`` or reset ends the halt. Software recovers by disabling
+the ring, waiting for ``RING_STATUS.busy`` to clear, and writing ``CMD[0]``.
 
 Arbitration
 ~~~~~~~~~~~
 
 A ring is eligible for fetch when it is enabled, not halted, has ``DESC_CONS`` ≠
-``DESC_PROD``, obeys the completion-slot rule above and its pipeline has queue
-space. The host serves eligible rings in weighted round-robin order. A ring's turn
-lasts until it has fetched ``weight`` descriptors or is no longer eligible. One
-fetch burst reads up to 16 contiguous descriptors and never wraps the ring. The
-order in which different rings' jobs run is free, and each ring's completions are
-in its own index order.
+``DESC_PROD``, obeys the completion-slot rule above and its pipeline has queue space.
+The host serves eligible rings in weighted round-robin order. A ring's turn lasts
+until it has fetched ``weight`` descriptors or is no longer eligible. One fetch burst
+reads contiguous descriptors, at most 8 and at most the rest of the turn's weight, and
+never wraps the ring. The order in which different rings' jobs run is free, and each
+ring's completions are in its own index order.
 
 A write that can shrink a ring's fetch window holds off that ring's next burst for
 two cycles, so that the burst sees the new value. Such writes are a ``DESC_PROD`` or
@@ -569,10 +575,8 @@ Completion records
      -
      - ``result``
      - ring-specific result
-   * - 10 to 15
-     -
-     -
-     - zero
+
+Bits that no field names are zero.
 
 .. list-table::
    :header-rows: 1
@@ -594,16 +598,16 @@ Completion records
      - a read or write of the job received SLVERR or DECERR
    * - 4
      - FETCH_ERROR
-     - the descriptor fetch received SLVERR or DECERR
+     - the descriptor's own beat of the fetch received SLVERR or DECERR
    * - 5
      - HARQ_DEP
      - the job combines from a HARQ region whose last write-back failed
 
 When several apply, the first in the order FETCH_ERROR, INVALID_PARAM, AXI_ERROR,
 HARQ_DEP, CRC_FAIL is reported. After FETCH_ERROR and INVALID_PARAM
-the result words are zero. After AXI_ERROR and HARQ_DEP the result words are not
-defined and the payload and HARQ buffers of the job may hold any mix of old and new
-data.
+the result words are zero. After AXI_ERROR and HARQ_DEP the result fields are not
+defined. After AXI_ERROR the payload and HARQ buffers of the job may hold any mix of
+old and new data.
 
 LDPC decode result
 ~~~~~~~~~~~~~~~~~~
@@ -851,12 +855,12 @@ covers:
   whole entry stays and the sticky flag is set.
 
 A later job that combines from a region overlapping a poisoned one completes with
-HARQ_DEP. It reads and writes no HARQ data and writes no payload. The poison table
-holds 8 regions, one entry for each poisoning, without merging. When it is full and
-another region is poisoned, that region is not recorded, the sticky flag
-(``STATUS[4]``) is set and every combining job fails with HARQ_DEP until
-``HARQ_CTRL[0]`` is written. ``HARQ_CTRL[0]`` empties the table and clears the flag.
-A decision that takes effect in the same cycle as the clear is applied after it.
+HARQ_DEP. It reads its LLRs, but reads and writes no HARQ data and writes no payload.
+The poison table holds 8 regions, one entry for each poisoning, without merging. When
+it is full and another region is poisoned, that region is not recorded, the sticky
+flag (``STATUS[4]``) is set and every combining job fails with HARQ_DEP until
+``HARQ_CTRL[0]`` is written. ``HARQ_CTRL[0]`` empties the table and clears the flag. A
+decision that takes effect in the same cycle as the clear is applied after it.
 
 With jobs in flight, the clear takes effect between the acceptance of the register
 write and its response. A decision or a combining check that takes effect after it
@@ -917,6 +921,10 @@ in order (all K' bits when C = 1). ``tb_crc_ok`` is set when they have TB CRC
 remainder zero. The first A TB bits are written to ``out_addr`` as a bit sequence.
 Status is CRC_FAIL when ``tb_crc_ok`` or any block's CRC fails.
 
+A block whose selection holds none of its systematic bits can decode to zeros, and an
+all-zero TB passes the CRCs of TS 38.212, so such a job can complete OK with a zero
+payload.
+
 Two jobs whose output buffers overlap write in an order that is not defined. A job
 whose LLR buffer overlaps an output or HARQ buffer of an earlier job reads either
 value.
@@ -927,8 +935,8 @@ LDPC encode job
 An encode job reads A payload bits from ``in_addr``, attaches the TB CRC, segments
 the transport block, encodes every block and writes G coded bits to ``out_addr``.
 Segmentation, lifting size, fillers, Ncb, E_r, k0 and the bit interleaver are those of
-the decode job (Segmentation and rate matching, above), so an encoded TB fed back as
-LLRs of the same descriptor fields decodes.
+the decode job (Segmentation and rate matching, above), so a decode job with the same
+fields reads every coded bit at the position the encoder gave it.
 
 - The TB CRC is CRC24A when A > 3,824, else CRC16, as in TS 38.212 section 5.1. When
   C > 1 every block carries CRC24B over its K' − 24 TB bits.
