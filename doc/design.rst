@@ -62,7 +62,8 @@ against them, and the figures that no target names are under Measured results.
      - Target
    * - Decoded information bits of both LDPC engines together, 200 back-to-back BG1
        blocks with Z = 384, five rows, Qm = 4, 8 iterations with early termination
-       off, first transmissions with HARQ write-back, 200-cycle read latency
+       off, first transmissions with HARQ write-back, 200-cycle read latency, counted
+       from a ``PERF_CTRL`` clear before the first doorbell to the last completion
      - at least 4.0 Gb/s
    * - Busy cycles of each engine in the same run
      - at least 85%

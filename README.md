@@ -82,7 +82,7 @@ target names are in the design notes (Measured results).
 | The same blocks as RV2 retransmissions, Ncb 9,600 | 85% | 7.55 Gb/s (74,315 cycles), 97.6% and 97.6% | `make test-top-throughput-retx` |
 | 200 one-block retransmissions, Z = 384 | 85% | 7.55 Gb/s (74,331 cycles), 97.5% and 97.5% | `make test-top-throughput-retx1` |
 | 25 combine-only TBs of eight blocks, Z = 384 | 85% | 7.55 Gb/s (74,303 cycles), 97.6% and 97.6% | `make test-top-throughput-combine` |
-| 200 one-block retransmissions, Z = 96, four to a bank | 85%, and 5.64 Gb/s (release 1.0) | 92.9% and 92.9%, 6.39 Gb/s, 109 cycles a block, 4.00 blocks a group | `make test-top-throughput-z96` |
+| 200 one-block retransmissions, Z = 96, RV2, G = Ncb = 25Z, four to a bank | 85%, and 5.64 Gb/s (release 1.0) | 92.9% and 92.9%, 6.39 Gb/s, 109 cycles a block, 4.00 blocks a group | `make test-top-throughput-z96` |
 | The same at Z = 192, two to a bank | 85% | 95.9% and 95.9%, 7.12 Gb/s, 196 cycles a block, 2.00 blocks a group | `make test-top-throughput-z192` |
 | Busy counter rise in three 12,000-cycle W stalls | blocks inside times cycles a block | 2,346, 2,449 and 2,474 against 7,250 each (5.21 Gb/s, 67.3% busy, targets not applied) | `make test-top-throughput-stall` |
 | LDPC BLER 1e-2 gap to py3gpp, 8 iterations, BG1 R = 1/3, 1/2, 0.9 and BG2 R = 1/3, 1/2, 1,400 frames a point | 0.25 dB | −0.17, −0.07, +0.03 and −0.07, −0.01 dB (about ±0.05 dB) | `make bler` |
