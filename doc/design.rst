@@ -1456,10 +1456,10 @@ Synthesis and timing. The worst slack is taken after the electrical repair of
      - 15,112
      - +114.6 ps
      - ``make synth SFEC_TOP=sfec_dma_read``
-   * - ``sfec_ldctl``, 384 lanes, with the write bypass
-     - 193,434
-     - 25,605
-     - +801.9 ps
+   * - ``sfec_ldctl``, 384 lanes, with the write bypass and the dispatch's hold
+     - 191,493
+     - 25,437
+     - +629.1 ps (``rst_n`` to an output)
      - ``make synth SFEC_TOP=sfec_ldctl``
    * - ``sfec_ldcore``, 384 lanes, with the write bypass
      - 689,491
@@ -1523,8 +1523,14 @@ Synthesis and timing. The worst slack is taken after the electrical repair of
   the selection and the shifter's early stages. The 384-lane run with the write bypass
   took 30 minutes of Yosys at 3.1 GB. Before the bypass the unit had 659,688 cells,
   175,224 um2 and +177.8 ps on the same port path, and ``sfec_ldctl`` 190,449 cells
-  and +802 ps. The scheduler's worst path between registers now ends at the bypass
+  and +802 ps. The scheduler's worst path between registers ended at the bypass
   shift of the read command, with +1,752.1 ps.
+- ``sfec_ldctl`` with the dispatch's hold is the one row above whose run times
+  ``rst_n`` (Synthesis and timing). Its worst path runs from ``rst_n`` through four
+  buffers of the repaired reset net and the gate of an engine's output valid, with
+  +629.1 ps. Without the reset the worst is the ``llr_in`` ready output, with +741.5 ps,
+  and between registers the order generator's queue count, with +1,820.3 ps. The run
+  took about 7 minutes in all.
 - The output buffer of ``sfec_ldctl`` is built from flops (eight arrays of 96 x 22),
   which adds about 100,000 cells and 11,000 um2 to the unit.
 - The three ``sfec_pscl`` builds have their worst path at an output port, from the
