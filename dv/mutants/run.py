@@ -60,10 +60,12 @@ if args.ccache:
 
 
 def copy_tree(destination):
+    """Copy the tree without its history and build folders, the copies' own among them."""
     shutil.rmtree(destination, ignore_errors=True)
     shutil.copytree(root, destination, symlinks=True,
                     ignore=lambda folder, names: [name for name in names if folder == str(root)
-                                                  and name in ("build", ".git")])
+                                                  and (name == ".git" or name.startswith("build")
+                                                       and (root / name).is_dir())])
 
 
 def run(copy, command, limit, log_name):
