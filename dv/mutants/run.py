@@ -46,8 +46,12 @@ if pathlib.Path(args.waivers).is_file():
     for line in pathlib.Path(args.waivers).read_text().splitlines()[1:]:
         ident, basis, reason = line.split("\t")
         waivers[ident] = (basis, reason)
+# A caller's BUILD reaches run.py through make's environment. It is left out, so every copy
+# builds in its own build folder, the one the warm target and the build logs are looked up in.
+# A proof run in the tree itself keeps it.
 environment = {key: value for key, value in os.environ.items()
-               if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+               if key not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "BUILD")}
+caller_build = [f"BUILD={os.environ['BUILD']}"] if os.environ.get("BUILD") else []
 # With the tree's root as ccache's base folder, a compiler run in a copy's build folder sees
 # the same relative paths as in the tree's own, so a copy reuses every object that the caller's
 # clean build with the same make variables left in the cache, and recompiles only the files its
@@ -140,8 +144,9 @@ def prove(copy, basis):
     """Run the row's eqy proof against the unmodified tree, or its SymbiYosys job in that tree."""
     if basis == "sby":
         target = f"formal-{copy.name.lower()}"
-        return run(copy, ["make", "--no-print-directory", "-C", str(base), *args.make_args, target],
-                   1800, f"{target}.log") == 0
+        build = caller_build if base == root else []
+        return run(copy, ["make", "--no-print-directory", "-C", str(base), *build, *args.make_args,
+                          target], 1800, f"{target}.log") == 0
     (copy / "gold").symlink_to(base)
     return run(copy, ["eqy", "-j", "2", "-f", f"dv/mutants/eqy/{copy.name}.eqy", "-d",
                       "build/eqy"], 1800, "eqy.log") == 0
