@@ -3,7 +3,7 @@
 # under random stimulus, where their concurrent assertions are checked.
 FORMAL_DIR     := $(BUILD)/formal
 FORMAL_TIMEOUT := 900
-FORMAL_JOBS    := fifo dma_read host_fetch host_cpl harq m33 m57
+FORMAL_JOBS    := fifo dma_read host_fetch host_cpl harq m33 m57 m62
 FORMAL_SIMS    := fifo3 fifo4 skid ram_fifo ram_fifo_write_behind dma_read host_fetch host_cpl harq
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_JOBS)) formal-sim
 
@@ -74,6 +74,14 @@ formal-m57: export M57_SOURCE = $(abspath $(FORMAL_DIR))/sfec_ldctl_sched_m57.sv
 $(FORMAL_DIR)/sfec_ldctl_sched_m57.sv: dv/mutants/mutants.tsv rtl/ldctl/sfec_ldctl_sched.sv dv/formal/planted_copy.py
 	@mkdir -p $(FORMAL_DIR)
 	python3 dv/formal/planted_copy.py M57 $@
+
+# The M62 job reads the dispatch beside a copy with the planted fault applied and renamed
+formal-m62: $(FORMAL_DIR)/sfec_ldctl_dispatch_m62.sv
+formal-m62: export M62_SOURCE = $(abspath $(FORMAL_DIR))/sfec_ldctl_dispatch_m62.sv
+
+$(FORMAL_DIR)/sfec_ldctl_dispatch_m62.sv: dv/mutants/mutants.tsv rtl/ldctl/sfec_ldctl_dispatch.sv dv/formal/planted_copy.py
+	@mkdir -p $(FORMAL_DIR)
+	python3 dv/formal/planted_copy.py M62 $@
 
 formal-sim: $(addprefix formal-sim-,$(FORMAL_SIMS))
 
