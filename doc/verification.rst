@@ -810,6 +810,9 @@ the run. A failed assertion or the testbench's cycle watchdog is a kill.
   no verdict.
 - Every copy links the reference-model library of the main build instead of
   building its own.
+- A copy leaves out every build folder of the tree and builds in its own ``build``
+  folder, also when the caller gives ``BUILD``. A proof run in the tree itself keeps
+  the caller's ``BUILD``.
 - A row whose waiver rests on eqy is proved first, against the unmodified tree. Once
   eqy proves it, its test is not run, because an equivalent fault cannot be caught.
   The eqy jobs of M05, M06 and M32 collect the whole module into one partition, which
@@ -828,10 +831,12 @@ the run. A failed assertion or the testbench's cycle watchdog is a kill.
 Planted faults in the top-level harness
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Seventeen rows name a top-level test. Sixteen of them do because ``sfec_ldenc``,
+Twenty-one rows name a top-level test. Sixteen of them do because ``sfec_ldenc``,
 ``sfec_pfront``, ``sfec_penc`` and the encode side of ``sfec_tbcrc`` have no
 testbench of their own, and M55 because the check it is placed for runs at the top
-level.
+level. M62 to M65 lie in the dispatch's hold. ``test-ldcore`` builds the dispatch too,
+but it checks what a group decodes and not when the group closes, which only the group
+probe of the top-level hold tests reports.
 The top-level tests themselves are short (``test-top-enc-bounds``,
 ``test-top-enc-cpl-hold``, ``test-top-pdec-mix`` and ``test-top-penc-mix`` take 5 to
 13 processor-seconds with coverage), but a clean build of the full top with CI's flags
@@ -922,6 +927,30 @@ assertion of ``sfec_pfront_chk`` requires the walk pipeline to be empty while th
 recovery is idle, and ``test-top-pdec-mix`` catches M44 with it in the first cycles
 after reset.
 
+The rows of the hold name ``test-top-dispatch-hold-z96``, whose case has groups closed
+full, by an incompatible block and by the hold, with the hold's close required 17
+cycles after the last LLR beat. Its clean run takes about 6 seconds once the top is
+built.
+
+- M63 loads the hold counter with ones instead of zero at the last beat of a block.
+  The counter wraps through zero, so the hold closes a group 18 cycles after that
+  beat, and the test fails on group b in cycle 17,112.
+- M64 closes a group only on an incompatible block and the hold together, which never
+  happens, so a group that is not full stays open on an idle engine. The jobs before
+  the case's first idle wait never complete, and the harness's limit of 200,000
+  cycles stops the test.
+- M65 lets the open flag alone close a group, in the first cycle after it opens, even
+  as a compatible block starts and joins it. That block's beats then go to a bank that
+  the load path no longer owns, and ``a_load_owned`` of ``sfec_ldctl_chk`` fails in
+  cycle 1,295.
+- M62 resets the hold counter to ones and survives. ``formal-m62`` proves it
+  unobservable (Formal proofs).
+
+Without coverage and with the compiler cache filled by a clean top (94 seconds),
+``make mutant-M63``, ``mutant-M64`` and ``mutant-M65`` took 37, 91 and 31 seconds on
+the 8-core machine, and ``make mutant-M62`` 6 seconds with its proof. They were not
+run with CI's variables.
+
 The first draw gave 30 rows: two for the common blocks, four each for ``sfec_host`` and
 ``sfec_dma``, and five each for ``sfec_tbcrc``, ``sfec_ldrr``, ``sfec_ldctl`` and
 ``sfec_ldcore``, half of them in control logic. Later draws added four rows each, two
@@ -930,7 +959,11 @@ encode side of ``sfec_tbcrc`` (M39 to M42, drawn with ``--files``), ``sfec_pfron
 (M43 to M46), ``sfec_pscl`` (M47 to M50) and ``sfec_penc`` (M51 to M54). M57 to
 M61 were drawn with ``--since`` over the lines that the write bypass added or changed,
 four in ``sfec_ldctl`` (two in control logic) and the one line with an operator in
-``sfec_ldcore``.
+``sfec_ldcore``. M62 to M65 were drawn the same way over the lines that the dispatch's
+hold added or changed (``draw.py ldctl 4 test-top-dispatch-hold-z96 --since 12b5c34^
+--files sfec_ldctl_dispatch.sv``), four of the nine lines with an operator, two of
+them in control logic. M62 and M63 have the same text, the reset and the clear of the
+hold counter, and ``run.py`` takes each at the nearest line that holds it.
 ``dv/mutants/results.tsv`` records the verdict of each row from its last run.
 
 M55 was placed by hand, unlike the rows drawn with ``shuf``, to show that the stall
@@ -1125,6 +1158,13 @@ bounded proof (BMC) covers only traces of its depth from reset.
      - Every register of the two copies but the valid bits of the write window is equal
        in every cycle, and the valid bits are equal from the fourth cycle after a reset.
      - proved (k-induction, depth 6)
+   * - ``formal-m62``
+     - ``sfec_ldctl_dispatch`` beside its copy with planted fault M62, both started
+       in one state and reset, under free LLR beats, commands, engine busy flags,
+       block takes and bank releases
+     - Every register of the two copies but the hold counter and every port is equal
+       in every cycle, and the hold counters are equal while a group is open.
+     - proved (k-induction, depth 2)
 
 The HARQ environment of ``formal-harq`` follows the interface rules of the planner
 and rate recovery: the planner sets skip and abort together and keeps them set for
@@ -1206,6 +1246,22 @@ Bitwuzla the proof takes 2 min 26 s (155 processor-seconds) on a busy 8-core mac
 Yices took 8 min 51 s there, and on CI's two cores it ran past the 15-minute limit of
 the formal targets. With the copy of M59 in place of M57, the same job fails at step 1
 in 32 seconds.
+
+Planted fault M62 in ``sfec_ldctl_dispatch`` survives ``test-top-dispatch-hold-z96``
+(38 seconds) and is shown to be unobservable. It resets the hold counter to ones. The
+counter is read only by the hold's close and its own increment, and both need an open
+group. Reset clears the open flag, and only the last beat of a block sets it, which
+clears the counter in the same cycle, so the reset value is never read.
+``formal-m62`` builds a miter of the dispatch and its faulty copy as ``formal-m57``
+does, and asserts the ports and the whole register state equal, the counters only
+while a group is open. Yosys lists 19 registers in the dispatch, and the wrapper
+names all of them. With Bitwuzla the proof takes 8 seconds. An eqy job in the
+manner of M05, with the counters unmatched and the module in one partition, does not
+close. Its induction step failed at one to four steps, where the counters may differ
+while a group is open, and the solver's 300-second limit ended the fifth, after
+12 minutes in all and at 1.4 million variables a step. With the copy of M63 in place of M62, the induction of
+``formal-m62`` fails, and a bounded run of 6 steps of the same wrapper finds a
+counterexample at step 2.
 
 Coverage
 --------
@@ -1912,6 +1968,10 @@ its test. ``dv/mutants/results.tsv`` holds the verdicts summarized below.
      - ``sfec_ldctl``, ``sfec_ldcore``
      - ``test-ldcore``
      - M58 to M61 caught, M57 proved unobservable by SymbiYosys (``make formal-m57``)
+   * - M62 to M65, drawn over the lines of the dispatch's hold
+     - ``sfec_ldctl``
+     - ``test-top-dispatch-hold-z96``
+     - M63 to M65 caught, M62 proved unobservable by SymbiYosys (``make formal-m62``)
 
 The line of M23 was rewritten by a later change to the read-out of ``sfec_ldctl``.
 Its row carries the same operator on the rewritten line rather than a newly drawn one.
