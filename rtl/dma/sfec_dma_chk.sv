@@ -32,8 +32,10 @@ module sfec_dma_chk
   localparam int unsigned ListWidth = $clog2(ListDepth);
   localparam int unsigned NumIds = 1 << AxiIdWidth;
   localparam int unsigned PageBeats = 64;
+  localparam int unsigned MaxDataWait = 3;  // cycles a write client may keep W waiting
 
   typedef logic [ListWidth-1:0] list_ptr_t;
+  typedef logic signed [ListWidth+1:0] lead_t;
 
   function automatic logic within_page(logic [5:0] page_offset, logic [7:0] len);
     return 8'(page_offset) + len < 8'(PageBeats);
@@ -280,30 +282,45 @@ module sfec_dma_chk
   else $error("more reads outstanding than slots");
 
   // AXI WRITE DATA AND RESPONSES
-  // W follows AW order across IDs, B follows AW order within an ID.
-  logic      [AxiIdWidth-1:0] aw_id_list    [ListDepth];
-  logic      [           7:0] aw_len_list   [ListDepth];
+  // W follows AW order across IDs and may lead its AW. The n-th W burst, closed by WLAST,
+  // belongs to the n-th AW, and the burst is complete once both have been transferred.
+  // aw_lead_q counts AW handshakes minus W bursts. B follows AW order within an ID.
+  logic      [AxiIdWidth-1:0] aw_id_list     [ListDepth];
+  logic      [           7:0] aw_len_list    [ListDepth];
+  logic      [           7:0] w_len_list     [ListDepth];
   list_ptr_t                  aw_tail_q;
   list_ptr_t                  w_head_q;
-  logic      [   ListWidth:0] w_waiting_q;
+  lead_t                      aw_lead_q;
   logic      [           7:0] w_beat_q;
-  logic      [   ListWidth:0] b_due_q       [   NumIds];
+  logic      [   ListWidth:0] b_due_q        [   NumIds];
   logic      [   ListWidth:0] writes_open_q;
   logic                       aw_fire;
   logic                       w_fire;
-  logic                       w_final_beat;
+  logic                       w_burst_end;
+  logic                       w_aw_known;
+  logic      [           7:0] w_aw_len;
+  logic                       burst_complete;
+  logic      [AxiIdWidth-1:0] complete_id;
   logic                       b_fire;
 
   assign aw_fire = axi.awvalid && axi.awready;
   assign w_fire = axi.wvalid && axi.wready;
-  assign w_final_beat = w_beat_q == aw_len_list[w_head_q];
+  assign w_burst_end = w_fire && axi.wlast;
   assign b_fire = axi.bvalid && axi.bready;
+
+  // AW of the W burst in progress, if it has been transferred by now
+  assign w_aw_known = aw_lead_q > 0 || (aw_lead_q == 0 && aw_fire);
+  assign w_aw_len = (aw_lead_q > 0) ? aw_len_list[w_head_q] : axi.awlen;
+
+  // Completion comes with the later of AW and WLAST, so at most one burst a cycle
+  assign burst_complete = (w_burst_end && w_aw_known) || (aw_fire && aw_lead_q < 0);
+  assign complete_id = (aw_lead_q > 0) ? aw_id_list[w_head_q] : axi.awid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       aw_tail_q     <= '0;
       w_head_q      <= '0;
-      w_waiting_q   <= '0;
+      aw_lead_q     <= '0;
       w_beat_q      <= '0;
       writes_open_q <= '0;
       for (int unsigned id = 0; id < NumIds; id++) b_due_q[id] <= '0;
@@ -313,40 +330,47 @@ module sfec_dma_chk
         aw_len_list[aw_tail_q] <= axi.awlen;
         aw_tail_q              <= aw_tail_q + 1'b1;
       end
-      w_waiting_q <= w_waiting_q + (ListWidth + 1)'(aw_fire)
-          - (ListWidth + 1)'(w_fire && w_waiting_q != '0 && w_final_beat);
-      if (w_fire && w_waiting_q != '0) begin
-        if (w_final_beat) begin
-          w_beat_q <= '0;
-          w_head_q <= w_head_q + 1'b1;
-        end else begin
-          w_beat_q <= w_beat_q + 1'b1;
-        end
+      if (w_burst_end) begin
+        w_len_list[w_head_q] <= w_beat_q;
+        w_head_q             <= w_head_q + 1'b1;
+        w_beat_q             <= '0;
+      end else if (w_fire) begin
+        w_beat_q <= w_beat_q + 1'b1;
       end
+      aw_lead_q <= aw_lead_q + lead_t'(aw_fire) - lead_t'(w_burst_end);
       for (int unsigned id = 0; id < NumIds; id++) begin
-        b_due_q[id] <= b_due_q[id] + (ListWidth + 1)'(w_fire && w_waiting_q != '0 && w_final_beat
-            && aw_id_list[w_head_q] == AxiIdWidth'(id))
+        b_due_q[id] <= b_due_q[id]
+            + (ListWidth + 1)'(burst_complete && complete_id == AxiIdWidth'(id))
             - (ListWidth + 1)'(b_fire && axi.bid == AxiIdWidth'(id) && b_due_q[id] != '0);
       end
       writes_open_q <= writes_open_q + (ListWidth + 1)'(aw_fire) - (ListWidth + 1)'(b_fire);
     end
   end
 
-  a_w_after_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) w_fire |-> w_waiting_q != '0)
-  else $error("W beat ahead of its AW");
-
   a_w_last :
-  assert property (@(posedge clk) disable iff (!rst_n) w_fire && w_waiting_q != '0 |->
-      axi.wlast == w_final_beat)
+  assert property (@(posedge clk) disable iff (!rst_n) w_fire && w_aw_known |->
+      axi.wlast == (w_beat_q == w_aw_len))
   else $error("WLAST does not mark beat len of the burst");
+
+  a_w_burst_length :
+  assert property (@(posedge clk) disable iff (!rst_n) w_fire && w_beat_q == 8'(MaxBurstBeats - 1)
+      |-> axi.wlast)
+  else $error("W burst runs past the longest burst without WLAST");
+
+  // An AW that comes after W of its burst has started must fit the beats already sent
+  a_aw_after_w :
+  assert property (@(posedge clk) disable iff (!rst_n) aw_fire && aw_lead_q <= 0 |->
+      ((aw_lead_q < 0) ? axi.awlen == w_len_list[aw_tail_q] : axi.awlen >= w_beat_q))
+  else $error("AW length does not match the W burst sent ahead of it");
 
   a_b_expected :
   assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> b_due_q[axi.bid] != '0)
   else $error("B without a completed write burst of its ID");
 
+  // A burst whose W has gone ahead of its AW holds a tracker entry as well
   a_writes_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) writes_open_q <= (ListWidth + 1)'(MaxWrites))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(writes_open_q) + ((aw_lead_q < 0) ? -int'(aw_lead_q) : 0) <= int'(MaxWrites))
   else $error("more writes outstanding than the tracker holds");
 
   // HARQ READ AFTER WRITE
@@ -600,9 +624,21 @@ module sfec_dma_chk
     assert property (@(posedge clk) disable iff (!rst_n) wr_w_ready[c] |-> w_open_q != '0)
     else $error("write client %0d asked for data before its burst", c);
 
+    // A client presents a burst only with all its beats buffered, so a beat it is asked
+    // for arrives within the few cycles of its read-out pipeline.
+    logic [2:0] data_wait_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || wr_w_valid[c]) begin
+        data_wait_q <= '0;
+      end else if (wr_w_ready[c]) begin
+        data_wait_q <= data_wait_q + 1'b1;
+      end
+    end
+
     a_w_data_ready :
-    assert property (@(posedge clk) disable iff (!rst_n) wr_w_ready[c] |-> wr_w_valid[c])
-    else $error("write client %0d had no beat ready while its burst streamed", c);
+    assert property (@(posedge clk) disable iff (!rst_n) data_wait_q <= 3'(MaxDataWait))
+    else $error("write client %0d kept the W stream waiting for a beat", c);
 
     a_client_w_last :
     assert property (@(posedge clk) disable iff (!rst_n) beat_fire && w_open_q != '0 |->
