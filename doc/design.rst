@@ -196,8 +196,14 @@ Read engine (``sfec_dma_read``):
 Write engine (``sfec_dma_write``):
 
 - An AW is accepted from a client, round-robin, only when one of the 32 tracker
-  entries is free. W beats are streamed from the client of the oldest AW that has
-  already left on AXI, so W never leads AW.
+  entries is free. It leaves on AXI through a skid register.
+- Accepted bursts queue for the W stream in AW order, and each one streams its
+  client's beats as soon as the burst ahead of it has ended, whether or not its AW has
+  been transferred. W can therefore lead its AW, which AXI allows, and a slave that
+  holds ``AWREADY`` until it sees ``WVALID`` is served.
+- A client is asked for the first beat of a burst two cycles after the burst is
+  accepted at the earliest. Because it presents a burst only with all its beats
+  buffered, it must offer every beat within three cycles of being asked.
 - The tracker keeps the outstanding bursts of each client as a linked list in AW
   order, which is also the order of that client's B responses. The client gets
   ``b_valid`` with its tag and error flag two cycles after the AXI B.

@@ -122,13 +122,14 @@ module sfec_dma_write
   assign axi_aw_len = 8'(aw_out_beat_len);
 
   // BURST ORDER
-  // Bursts wait here in AW order until their AW has left on AXI, so W never leads AW.
+  // Accepted bursts wait here in AW order for the W stream. A burst starts without waiting
+  // for its AW handshake, because a slave may hold AWREADY until it sees WVALID.
   // The queue holds at most one entry per tracker entry and cannot overflow.
   client_t     order_client_q[MaxWrites];
   beat_index_t order_len_q   [MaxWrites];
   entry_t      order_head_q;
   entry_t      order_tail_q;
-  count_t      aw_sent_q;
+  count_t      order_count_q;
   logic        burst_start;
 
   always_ff @(posedge clk) begin
@@ -159,19 +160,19 @@ module sfec_dma_write
   assign w_fire      = rst_n && busy_q && w_in_ready && w_valid[w_client_q];
   assign w_last_beat = w_beat_q == w_len_q;
   assign w_in_data   = {w_data[w_client_q], w_strb[w_client_q], w_last_beat};
-  assign burst_start = (aw_sent_q != '0) && (!busy_q || (w_fire && w_last_beat));
+  assign burst_start = (order_count_q != '0) && (!busy_q || (w_fire && w_last_beat));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      busy_q       <= 1'b0;
-      w_beat_q     <= '0;
-      order_head_q <= '0;
-      order_tail_q <= '0;
-      aw_sent_q    <= '0;
+      busy_q        <= 1'b0;
+      w_beat_q      <= '0;
+      order_head_q  <= '0;
+      order_tail_q  <= '0;
+      order_count_q <= '0;
     end else begin
       if (aw_fire) order_tail_q <= order_tail_q + 1'b1;
       if (burst_start) order_head_q <= order_head_q + 1'b1;
-      aw_sent_q <= aw_sent_q + count_t'(axi_aw_valid && axi_aw_ready) - count_t'(burst_start);
+      order_count_q <= order_count_q + count_t'(aw_fire) - count_t'(burst_start);
 
       if (burst_start) begin
         busy_q   <= 1'b1;
