@@ -164,11 +164,14 @@ struct WriteBeat {
     bool last = false;
 };
 
+// A burst from its acceptance by the DMA until both its AW and its last W beat are in
 struct AxiWrite {
     int id = 0;
     WriteBurst burst;
     int beat = 0;
     uint64_t order = 0;
+    bool aw_done = false;
+    bool w_done() const { return beat > burst.len; }
 };
 
 struct PendingB {
@@ -213,6 +216,7 @@ struct Profile {
     double read_error = 0.0;
     double write_error = 0.0;
     bool full_bursts = false;
+    bool aw_waits_for_w = false;
 };
 
 class Bench {
@@ -229,6 +233,7 @@ class Bench {
     void reset(int cycles);
     void traffic(const Profile& profile, uint64_t cycles);
     void hog(uint64_t cycles);
+    void aw_after_w(uint64_t cycles);
     void throughput();
     double rate(uint64_t& counter, uint64_t cycles);
     void drain();
@@ -240,6 +245,8 @@ class Bench {
     void sample();
     void clear_state();
     bool idle() const;
+    AxiWrite* next_aw();
+    AxiWrite* next_w();
 
     // helpers
     ReadRequest random_read(int client);
@@ -281,7 +288,6 @@ class Bench {
     bool aw_pending_[kWriteClients] = {};
     WriteBurst aw_[kWriteClients];
     std::deque<WriteBeat> w_queue_[kWriteClients];
-    std::deque<WriteBurst> sent_[kWriteClients];
     std::deque<ExpectedB> b_expect_[kWriteClients];
     int writes_open_[kWriteClients] = {};
     int aw_wait_cycles_[kWriteClients] = {};
@@ -292,7 +298,7 @@ class Bench {
     std::deque<ReadBurst> reads_[kReadClients];
     bool r_present_ = false;
     int r_id_ = 0;
-    std::deque<AxiWrite> aw_wait_;
+    std::deque<AxiWrite> writes_;
     std::deque<PendingB> b_pending_[kWriteClients];
     bool b_present_ = false;
     int b_id_ = 0;
@@ -300,7 +306,7 @@ class Bench {
     // statistics
     uint64_t read_bursts_ = 0, read_beats_ = 0, read_error_beats_ = 0;
     uint64_t write_bursts_ = 0, write_error_bursts_ = 0;
-    uint64_t interleaves_ = 0, b_reorders_ = 0;
+    uint64_t interleaves_ = 0, b_reorders_ = 0, w_ahead_beats_ = 0;
     int last_r_id_ = -1;
     uint64_t aw_count_ = 0;
     std::set<uint64_t> writes_unanswered_;
@@ -394,6 +400,14 @@ void Bench::drive() {
     arready_ = rst_n_ && ar_throttle_.next(rng_);
     awready_ = rst_n_ && aw_throttle_.next(rng_);
     wready_ = rst_n_ && w_throttle_.next(rng_);
+    // AWREADY only beside WVALID. The last beat of a burst is then taken only with or after
+    // its AW, because an AW left without any W to come could never be accepted.
+    if (profile_.aw_waits_for_w) {
+        awready_ = awready_ && top_->m_axi_wvalid;
+        const AxiWrite* w_write = next_w();
+        const bool aw_now = awready_ && top_->m_axi_awvalid && next_aw() == w_write;
+        if (top_->m_axi_wlast && w_write != nullptr && !w_write->aw_done && !aw_now) wready_ = false;
+    }
     top_->m_axi_arready = arready_;
     top_->m_axi_awready = awready_;
     top_->m_axi_wready = wready_;
@@ -498,37 +512,35 @@ void Bench::sample() {
         ++r_beats_;
     }
 
-    // AW
+    // AW, in the order the DMA accepted the bursts
     if (top_->m_axi_awvalid && awready_) {
         const int id = top_->m_axi_awid;
-        if (id >= kWriteClients || sent_[id].empty()) fail(now_, "AW with unexpected ID %d", id);
-        AxiWrite write;
-        write.id = id;
-        write.burst = sent_[id].front();
-        sent_[id].pop_front();
-        if (top_->m_axi_awaddr != write.burst.addr << 6 || top_->m_axi_awlen != write.burst.len) {
+        AxiWrite* write = next_aw();
+        if (write == nullptr) fail(now_, "AW with ID %d and no burst accepted", id);
+        if (id != write->id) fail(now_, "AW with ID %d ahead of the %s burst", id, kWriteName[write->id]);
+        if (top_->m_axi_awaddr != write->burst.addr << 6 || top_->m_axi_awlen != write->burst.len) {
             fail(now_, "AW of %s does not match its request", kWriteName[id]);
         }
         if (top_->m_axi_awsize != 6 || top_->m_axi_awburst != 1) fail(now_, "AW size or burst wrong");
-        write.order = aw_count_;
+        write->aw_done = true;
+        write->order = aw_count_;
         writes_unanswered_.insert(aw_count_++);
-        aw_wait_.push_back(write);
     }
 
-    // W
+    // W, in the same order and free to lead its AW
     if (top_->m_axi_wvalid && wready_) {
-        if (aw_wait_.empty()) fail(now_, "W beat without an AW");
-        AxiWrite& write = aw_wait_.front();
+        AxiWrite* write = next_w();
+        if (write == nullptr) fail(now_, "W beat with no burst accepted");
         const Beat data = get_beat(&top_->m_axi_wdata[0], 0);
         const bool last = top_->m_axi_wlast;
-        if (data != write.burst.data[write.beat] || top_->m_axi_wstrb != write.burst.strb[write.beat]) {
-            fail(now_, "W beat %d of %s carries the wrong data", write.beat, kWriteName[write.id]);
+        if (data != write->burst.data[write->beat] || top_->m_axi_wstrb != write->burst.strb[write->beat]) {
+            fail(now_, "W beat %d of %s carries the wrong data", write->beat, kWriteName[write->id]);
         }
-        if (last != (write.beat == write.burst.len)) fail(now_, "WLAST wrong on %s", kWriteName[write.id]);
-        const uint64_t beat_addr = write.burst.addr + write.beat;
+        if (last != (write->beat == write->burst.len)) fail(now_, "WLAST wrong on %s", kWriteName[write->id]);
+        const uint64_t beat_addr = write->burst.addr + write->beat;
         const auto stored = memory_.find(beat_addr);
         Beat merged = stored != memory_.end() ? stored->second : pattern_beat(beat_addr);
-        const uint64_t strb = write.burst.strb[write.beat];
+        const uint64_t strb = write->burst.strb[write->beat];
         for (int byte = 0; byte < 64; ++byte) {
             if ((strb >> byte) & 1) {
                 const uint32_t mask = 0xFFu << (8 * (byte % 4));
@@ -537,15 +549,20 @@ void Bench::sample() {
         }
         memory_[beat_addr] = merged;
         ++w_beats_;
-        if (++write.beat > write.burst.len) {
-            PendingB response;
-            response.ready_cycle = now_ + rng_.range(1, profile_.b_latency_max);
-            response.resp = rng_.chance(profile_.write_error) ? rng_.range(2, 3) : 0;
-            response.tag = write.burst.tag;
-            response.order = write.order;
-            b_pending_[write.id].push_back(response);
-            aw_wait_.pop_front();
-        }
+        if (!write->aw_done) ++w_ahead_beats_;
+        ++write->beat;
+    }
+
+    // A response is due once both the AW and the last W beat are in
+    while (!writes_.empty() && writes_.front().aw_done && writes_.front().w_done()) {
+        const AxiWrite& write = writes_.front();
+        PendingB response;
+        response.ready_cycle = now_ + rng_.range(1, profile_.b_latency_max);
+        response.resp = rng_.chance(profile_.write_error) ? rng_.range(2, 3) : 0;
+        response.tag = write.burst.tag;
+        response.order = write.order;
+        b_pending_[write.id].push_back(response);
+        writes_.pop_front();
     }
 
     // B
@@ -625,7 +642,10 @@ void Bench::sample() {
             for (int beat = 0; beat <= burst.len; ++beat) {
                 w_queue_[c].push_back(WriteBeat{burst.data[beat], burst.strb[beat], beat == burst.len});
             }
-            sent_[c].push_back(burst);
+            AxiWrite write;
+            write.id = c;
+            write.burst = burst;
+            writes_.push_back(std::move(write));
             aw_pending_[c] = false;
             ++writes_open_[c];
         } else if ((top_->wr_aw_ready >> c) & 1) {
@@ -704,6 +724,7 @@ Profile Bench::random_profile() {
     profile.b_latency_max = rng_.range(1, 150);
     profile.read_error = rng_.chance(0.5) ? 0.0 : 0.05;
     profile.write_error = rng_.chance(0.5) ? 0.0 : 0.05;
+    profile.aw_waits_for_w = rng_.chance(0.25);
     switch (rng_.range(0, 5)) {
         case 0:
             // every reader at once
@@ -741,13 +762,12 @@ void Bench::clear_state() {
     for (int c = 0; c < kWriteClients; ++c) {
         aw_pending_[c] = false;
         w_queue_[c].clear();
-        sent_[c].clear();
         b_expect_[c].clear();
         b_pending_[c].clear();
         writes_open_[c] = 0;
         aw_wait_cycles_[c] = 0;
     }
-    aw_wait_.clear();
+    writes_.clear();
     writes_unanswered_.clear();
     harq_reads_open_.clear();
     harq_writes_open_.clear();
@@ -811,6 +831,33 @@ void Bench::hog(uint64_t cycles) {
     hold_ready_low_[1] = hold_ready_low_[3] = false;
 }
 
+// The memory holds AWREADY until it sees WVALID, and every client's writes must still
+// complete. Writes are sparse and AWREADY is often low, so most bursts start on an idle
+// W channel and send beats ahead of their AW.
+void Bench::aw_after_w(uint64_t cycles) {
+    Profile profile{};
+    for (int c = 0; c < kReadClients; ++c) {
+        profile.read_rate[c] = 0.02;
+        profile.read_ready[c] = 1.0;
+    }
+    for (int c = 0; c < kWriteClients; ++c) profile.write_rate[c] = 0.004;
+    profile.aw_waits_for_w = true;
+    profile.ar_ready = 1.0;
+    profile.aw_ready = 0.3;
+    profile.w_ready = 0.8;
+    profile.latency_min = 20;
+    profile.latency_max = 100;
+    profile.b_latency_max = 30;
+    const uint64_t bursts = write_bursts_;
+    const uint64_t ahead = w_ahead_beats_;
+    traffic(profile, cycles);
+    drain();
+    std::printf("seed %d: AWREADY only with WVALID: %" PRIu64 " write bursts, %" PRIu64 " W beats ahead of their AW\n",
+                seed_, write_bursts_ - bursts, w_ahead_beats_ - ahead);
+    if (write_bursts_ - bursts < 100) fail(now_, "only %" PRIu64 " writes completed", write_bursts_ - bursts);
+    if (w_ahead_beats_ == ahead) fail(now_, "no W beat went ahead of its AW");
+}
+
 // Beats per cycle of a counter over a window, after the traffic has settled
 double Bench::rate(uint64_t& counter, uint64_t cycles) {
     for (int i = 0; i < 1000; ++i) cycle();
@@ -851,12 +898,25 @@ bool Bench::idle() const {
         if (req_pending_[c] || !ar_expect_[c].empty() || !rsp_expect_[c].empty() || held_[c] != 0) return false;
     }
     for (int c = 0; c < kWriteClients; ++c) {
-        if (aw_pending_[c] || !w_queue_[c].empty() || !sent_[c].empty() || !b_expect_[c].empty() ||
-            writes_open_[c] != 0) {
+        if (aw_pending_[c] || !w_queue_[c].empty() || !b_expect_[c].empty() || writes_open_[c] != 0) {
             return false;
         }
     }
-    return aw_wait_.empty();
+    return writes_.empty();
+}
+
+AxiWrite* Bench::next_aw() {
+    for (AxiWrite& write : writes_) {
+        if (!write.aw_done) return &write;
+    }
+    return nullptr;
+}
+
+AxiWrite* Bench::next_w() {
+    for (AxiWrite& write : writes_) {
+        if (!write.w_done()) return &write;
+    }
+    return nullptr;
 }
 
 // Every request made must be answered completely.
@@ -878,6 +938,7 @@ void Bench::drain() {
 void Bench::run(int seed) {
     seed_ = seed;
     reset(5);
+    aw_after_w(6000);
     for (int round = 0; round < 24; ++round) {
         traffic(random_profile(), 15000);
         if (round % 8 == 4) hog(6000);
@@ -891,9 +952,10 @@ void Bench::run(int seed) {
 
     std::printf("seed %d: %" PRIu64 " cycles, %" PRIu64 " read bursts, %" PRIu64 " read beats (%" PRIu64
                 " errored), %" PRIu64 " write bursts (%" PRIu64 " errored), %" PRIu64
-                " interleaved R beats, %" PRIu64 " B ahead of older writes\n",
+                " interleaved R beats, %" PRIu64 " B ahead of older writes, %" PRIu64
+                " W beats ahead of their AW\n",
                 seed, now_, read_bursts_, read_beats_, read_error_beats_, write_bursts_, write_error_bursts_,
-                interleaves_, b_reorders_);
+                interleaves_, b_reorders_, w_ahead_beats_);
     std::printf("seed %d: longest wait below floor", seed);
     for (int c = 0; c < kReadClients; ++c) std::printf(" %s %d", kReadName[c], max_floor_wait_[c]);
     std::printf(" (%" PRIu64 " cycles checked); most bursts held", floor_checks_);
