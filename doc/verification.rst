@@ -597,9 +597,11 @@ Unit testbenches
    * - ``test-dma``
      - ``sfec_dma`` in a C++ harness that plays every read and write client, five
        seeds
-     - every AR and AW against its request, every returned beat's data, last and
-       error flags, tags and errors of B, floors served within a bound and caps never
-       passed, a hog phase in which two clients sit at their caps and the others still
+     - every AR and AW against its request, every W beat in AW order whether it
+       leads its AW or not, every returned beat's data, last and error flags, tags and
+       errors of B, floors served within a bound and caps never passed, a phase and
+       random rounds in which the memory raises ``AWREADY`` only beside ``WVALID``, a
+       hog phase in which two clients sit at their caps and the others still
        progress, at least 0.95 beats a cycle on reads, on one client and on writes at
        200-cycle latency, reset with requests held. An overlap probe lets HARQ reads
        ignore open HARQ writes and passes only if the checker stops it.
@@ -728,12 +730,13 @@ order) of ``sfec_chk_ring_order``.
        completion writes inside their ring
    * - ``sfec_dma_chk``
      - nothing offered in reset, ``RREADY`` and ``BREADY`` high, legal AR and AW, R
-       beats and RLAST matching an outstanding AR of the ID, W after its AW with WLAST
-       in place, B only for a written burst, at most 32 reads and 32 writes
-       outstanding, free and held slots adding up to 32 with the free ones covering
-       every unused floor, caps kept, errored beats zero, at most one client granted
-       by each read arbiter, no write client passed over without bound, HARQ reads
-       never overlapping an unacknowledged HARQ write
+       beats and RLAST matching an outstanding AR of the ID, W bursts matched to AWs
+       in order with WLAST in place whether W leads or not, B only for a burst whose
+       AW and last W beat are both in, at most 32 reads and 32 writes outstanding,
+       free and held slots adding up to 32 with the free ones covering every unused
+       floor, caps kept, errored beats zero, at most one client granted by each read
+       arbiter, no write client passed over without bound or left asked for a beat
+       past its bound, HARQ reads never overlapping an unacknowledged HARQ write
    * - ``sfec_tbcrc_chk``
      - ports quiet in reset, every descriptor completed once and in order,
        FETCH_ERROR exactly for failed fetches, commands of a TB from block 0 in order,
