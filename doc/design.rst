@@ -2229,7 +2229,10 @@ The clean layouts ran from ``syn/config.mk`` and ``syn/constraint.sdc`` of the c
 tree. Their RTL is that of the current tree, with two differences that leave the logic
 unchanged. The DMA arbiter inside ``sfec_dma_write`` has since been rewritten to the
 same grant function, checked over every request pattern, and the FIFO wrapper inside
-``sfec_tbcrc_enc`` has gained parameters whose defaults build the same FIFO.
+``sfec_tbcrc_enc`` has gained parameters whose defaults build the same FIFO. The
+layout of ``sfec_dma_write`` also predates a change of its W stream, which now counts
+bursts from their acceptance rather than from their AW handshake. The change swaps the
+input of one 6-bit counter, and the block was not laid out again.
 
 - Detailed routing of the largest pieces peaks near 20 GB or more, so each of them
   must run alone on the machine: ``sfec_dma_read`` (21.7 GB), ``sfec_ldcore``
