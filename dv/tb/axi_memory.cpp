@@ -1,3 +1,5 @@
+#include <cstdio>
+
 #include "tb.h"
 
 // BEAT PACKING
@@ -13,10 +15,25 @@ static void get_beat(const VlWide<16>& bus, uint8_t* bytes) {
 }
 
 size_t AxiMemory::outstanding() const {
-  size_t count = aw_pending_.size() + w_bursts_.size();
+  size_t count = aw_pending_.size() + w_bursts_.size() + !w_current_.beats.empty();
   for (auto& [id, queue] : read_queues_) count += queue.size();
   for (auto& [id, queue] : write_queues_) count += queue.size();
   return count;
+}
+
+std::string AxiMemory::write_state() const {
+  static const char* const modes[] = {"WVALID", "its own first W beat", "a beat of its own burst taken"};
+  auto* top = sim_.top.get();
+  char text[512];
+  if (!top->m_axi_awvalid) {
+    snprintf(text, sizeof text, "AWVALID low, WVALID %d, %zu AWs awaiting W data, %zu W bursts ahead of their AW",
+             int(top->m_axi_wvalid), aw_pending_.size(), w_bursts_.size());
+    return text;
+  }
+  snprintf(text, sizeof text, "AW of ID %d at 0x%010llx presented since cycle %llu%s%s, WVALID %d",
+           int(top->m_axi_awid), (unsigned long long)top->m_axi_awaddr, (unsigned long long)aw_since_,
+           aw_gated_ ? " waiting for " : "", aw_gated_ ? modes[int(aw_mode_)] : "", int(top->m_axi_wvalid));
+  return text;
 }
 
 void AxiMemory::reset() {
@@ -24,7 +41,8 @@ void AxiMemory::reset() {
   write_queues_.clear();
   aw_pending_.clear();
   w_bursts_.clear();
-  w_current_.clear();
+  w_current_ = WData();
+  aw_gate_drawn_ = false;
   rvalid_ = bvalid_ = false;
 }
 
@@ -94,16 +112,18 @@ bool AxiMemory::b_held(const WriteBurst& burst) {
 }
 
 // WRITE ASSEMBLY
+// W bursts pair with AWs in AW order, whichever of the two came first. A burst falls due for
+// its B response only once both are in.
 void AxiMemory::match_writes() {
   while (!aw_pending_.empty() && !w_bursts_.empty()) {
     WriteBurst burst = aw_pending_.front();
-    auto beats = w_bursts_.front();
+    WData beats = std::move(w_bursts_.front());
     aw_pending_.pop_front();
     w_bursts_.pop_front();
-    if (int(beats.size()) != burst.beats)
+    if (int(beats.beats.size()) != burst.beats)
       sim_.fail("write burst at 0x%010llx has AWLEN+1 = %d but %zu W beats up to WLAST",
-                (unsigned long long)burst.address, burst.beats, beats.size());
-    for (auto& [data, strobe] : beats) {
+                (unsigned long long)burst.address, burst.beats, beats.beats.size());
+    for (auto& [data, strobe] : beats.beats) {
       burst.data.push_back(data);
       burst.strobe.push_back(strobe);
     }
@@ -114,13 +134,53 @@ void AxiMemory::match_writes() {
   }
 }
 
+// AW WAITING FOR W
+// A beat of the next AW's own burst has been taken. Bursts ahead of every AW are whole in
+// w_bursts_, and a burst being taken is the next AW's own when no earlier AW awaits data.
+bool AxiMemory::own_w_started() const {
+  return !w_bursts_.empty() || (aw_pending_.empty() && !w_current_.beats.empty());
+}
+
+bool AxiMemory::aw_may_go() const {
+  if (own_w_started()) return true;
+  bool wvalid = sim_.top->m_axi_wvalid;
+  switch (aw_mode_) {
+    case AwWait::any_w:
+      return wvalid;
+    case AwWait::own_w:
+      return wvalid && aw_pending_.empty();
+    case AwWait::own_beat:
+      break;
+  }
+  return false;
+}
+
 // CHANNEL DRIVE
 void AxiMemory::drive() {
   auto* top = sim_.top.get();
   if (pin) pin(config);
+
+  // Whether an AW waits for W is drawn when it is first presented
+  if (!aw_gate_drawn_ && top->m_axi_awvalid && !sim_.in_reset) {
+    aw_gated_ = config.aw_wait > 0 && sim_.chance(config.aw_wait);
+    if (aw_gated_ && !config.aw_wait_modes.empty())
+      aw_mode_ = config.aw_wait_modes[sim_.uniform(0, config.aw_wait_modes.size() - 1)];
+    aw_gate_drawn_ = true;
+    aw_since_ = sim_.cycle;
+  }
   arready_ = sim_.chance(config.arready);
   awready_ = sim_.chance(config.awready);
   wready_ = sim_.chance(config.wready);
+
+  // WVALID is read before the clock edge, so it must not depend on AWREADY
+  bool gated = aw_gate_drawn_ && aw_gated_;
+  aw_gate_w_ = false;
+  if (gated && !aw_may_go()) {
+    order.aw_waited_cycles++;
+    awready_ = false;
+  } else if (gated && !own_w_started()) {
+    aw_gate_w_ = true;
+  }
 
   if (!rvalid_ && sim_.chance(config.rvalid)) {
     std::vector<int> ready;
@@ -212,24 +272,40 @@ void AxiMemory::sample() {
   }
 
   if (top->m_axi_awvalid && awready_) {
+    if (aw_gate_w_ && !top->m_axi_wvalid)
+      sim_.fail("AWREADY was given for the WVALID seen before the clock edge, but WVALID fell with the memory's "
+                "inputs; WVALID must not depend on AWREADY or WREADY");
     WriteBurst burst;
     burst.id = top->m_axi_awid;
     burst.address = top->m_axi_awaddr;
     burst.beats = int(top->m_axi_awlen) + 1;
-    if (trace) sim_.note("AW ID %d 0x%010llx %d beats", burst.id, (unsigned long long)burst.address, burst.beats);
-    if (on_write_issue) on_write_issue(burst.id, burst.address, burst.beats);
+    burst.issue_cycle = sim_.cycle;
+    if (aw_pending_.empty() && !w_bursts_.empty()) burst.issue_cycle = w_bursts_.front().first_cycle;
+    if (aw_pending_.empty() && w_bursts_.empty() && !w_current_.beats.empty()) burst.issue_cycle = w_current_.first_cycle;
+    if (trace)
+      sim_.note("AW ID %d 0x%010llx %d beats%s", burst.id, (unsigned long long)burst.address, burst.beats,
+                burst.issue_cycle < sim_.cycle ? " after W" : "");
+    if (on_write_issue) on_write_issue(burst.id, burst.address, burst.beats, burst.issue_cycle);
     writes++;
+    order.aw_by_id[burst.id & 15]++;
+    order.aw_waited += aw_gate_drawn_ && aw_gated_;
+    aw_gate_drawn_ = false;
     aw_pending_.push_back(std::move(burst));
   }
 
+  // W beats are taken ahead of their AW as well as after it
+  if (top->m_axi_wvalid && aw_pending_.empty()) order.w_cycles_ahead++;
   if (top->m_axi_wvalid && wready_) {
     std::array<uint8_t, 64> data;
     get_beat(top->m_axi_wdata, data.data());
-    w_current_.emplace_back(data, top->m_axi_wstrb);
+    if (w_current_.beats.empty()) w_current_.first_cycle = sim_.cycle;
+    w_current_.beats.emplace_back(data, top->m_axi_wstrb);
     write_beats++;
+    order.w_beats_ahead += aw_pending_.empty();
+    if (w_current_.beats.size() > 16) sim_.fail("W burst of more than 16 beats without WLAST");
     if (top->m_axi_wlast) {
       w_bursts_.push_back(std::move(w_current_));
-      w_current_.clear();
+      w_current_ = WData();
     }
   }
   match_writes();

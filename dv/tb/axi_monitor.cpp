@@ -10,8 +10,13 @@ void AxiMonitor::reset() {
   aw_lengths_.clear();
   w_counts_.clear();
   w_beats_ = 0;
+  w_first_.clear();
+  aw_taken_ = 0;
+  w_begun_ = 0;
   harq_writes_.clear();
   aw_order_.clear();
+  w_ended_ahead_ = 0;
+  harq_read_log_.clear();
   ar_valid_before_ = false;
 }
 
@@ -95,7 +100,9 @@ void AxiMonitor::check_harq_read(uint64_t address, uint32_t len, bool first, boo
   if (first) {
     harq_reads_checked++;
     if (!harq_writes_.empty()) harq_reads_while_writing++;
+    harq_read_log_.push_back({read, readers, sim_.cycle, 0});
   }
+  if (accepted && !harq_read_log_.empty()) harq_read_log_.back().accepted = sim_.cycle;
 
   const char* phase = accepted ? (first ? "presented and accepted" : "accepted") : "presented";
   uint64_t read_since = first ? sim_.cycle : ar_.since;
@@ -124,6 +131,28 @@ void AxiMonitor::check_harq_read(uint64_t address, uint32_t len, bool first, boo
     check(now, "is accepted in the same cycle");
   }
   if (accepted) mark(readers, read, false);
+}
+
+// A HARQ write whose first W beat was taken before its AW was in the memory system from that
+// beat on, so the HARQ reads of overlapping regions presented or accepted since then are
+// checked when its AW shows which write it was.
+void AxiMonitor::check_harq_write_ahead(const Range& range, const Owners& writers_found, uint64_t first_beat) {
+  Owners writers = writers_found;
+  if (writers.empty()) writers.emplace_back(-1, range);
+  for (auto& read : harq_read_log_) {
+    if (read.accepted && read.accepted < first_beat) continue;
+    for (auto& [reader, reader_range] : read.readers)
+      for (auto& [writer, writer_range] : writers)
+        if (writer_range.overlaps(reader_range.lo, reader_range.hi))
+          sim_.fail("HARQ read 0x%010llx..0x%010llx (reader job %s) presented at cycle %llu and %s while a HARQ "
+                    "write 0x%010llx..0x%010llx (writer job %s) had its first W beat taken at cycle %llu, ahead of "
+                    "its AW",
+                    (unsigned long long)read.range.lo, (unsigned long long)read.range.hi,
+                    job_list(read.readers).c_str(), (unsigned long long)read.presented,
+                    read.accepted ? ("accepted at cycle " + std::to_string(read.accepted)).c_str() : "still pending",
+                    (unsigned long long)range.lo, (unsigned long long)range.hi, job_list(writers).c_str(),
+                    (unsigned long long)first_beat);
+  }
 }
 
 void AxiMonitor::sample() {
@@ -162,10 +191,18 @@ void AxiMonitor::sample() {
                   top->m_axi_awburst, true);
     if (top->m_axi_awready) {
       Range range{top->m_axi_awaddr, top->m_axi_awaddr + 64ull * (top->m_axi_awlen + 1)};
+      uint64_t first_beat = 0;
+      if (w_begun_ > aw_taken_) {
+        first_beat = w_first_.front();
+        w_first_.pop_front();
+      }
+      aw_taken_++;
       aw_lengths_.push_back(top->m_axi_awlen + 1);
-      aw_order_.emplace_back(top->m_axi_awid, range);
+      aw_order_.push_back({int(top->m_axi_awid), range, w_ended_ahead_ > 0});
+      if (w_ended_ahead_) w_ended_ahead_--;
       if (top->m_axi_awid == 1) {
         harq_writes_.push_back({range, aw_.pending ? aw_.since : sim_.cycle, sim_.cycle, owners(range, true)});
+        if (first_beat) check_harq_write_ahead(range, harq_writes_.back().writers, first_beat);
         mark(harq_writes_.back().writers, range, true);
       }
     }
@@ -180,7 +217,7 @@ void AxiMonitor::sample() {
   aw_.size = top->m_axi_awsize;
   aw_.burst = top->m_axi_awburst;
 
-  // W
+  // W, paired with AWs in AW order whether it comes before or after them
   if (top->m_axi_wvalid) {
     if (w_pending_) {
       bool same = w_strobe_hold_ == top->m_axi_wstrb && w_last_hold_ == bool(top->m_axi_wlast);
@@ -188,10 +225,19 @@ void AxiMonitor::sample() {
       if (!same) sim_.fail("W beat changed while WVALID was high and WREADY low");
     }
     if (top->m_axi_wready) {
+      if (w_beats_ == 0) {
+        if (w_begun_ >= aw_taken_) w_first_.push_back(sim_.cycle);
+        w_begun_++;
+      }
       w_beats_++;
       if (top->m_axi_wlast) {
         w_counts_.push_back(w_beats_);
         w_beats_ = 0;
+        auto open = std::find_if(aw_order_.begin(), aw_order_.end(), [](const AwEntry& entry) { return !entry.written; });
+        if (open != aw_order_.end())
+          open->written = true;
+        else
+          w_ended_ahead_++;
       }
     }
   } else if (w_pending_) {
@@ -209,15 +255,20 @@ void AxiMonitor::sample() {
   }
   if (!aw_lengths_.empty() && w_beats_ > aw_lengths_.front())
     sim_.fail("W burst runs past AWLEN+1 = %u beats without WLAST", aw_lengths_.front());
+  if (w_beats_ > 16) sim_.fail("W burst runs past 16 beats without WLAST");
+  uint64_t oldest = w_first_.empty() ? ~0ull : w_first_.front();
+  while (!harq_read_log_.empty() && harq_read_log_.front().accepted && harq_read_log_.front().accepted < oldest)
+    harq_read_log_.pop_front();
 
   // B
   if (top->m_axi_bvalid && top->m_axi_bready) {
     int id = top->m_axi_bid;
-    auto it = std::find_if(aw_order_.begin(), aw_order_.end(), [id](auto& entry) { return entry.first == id; });
+    auto it = std::find_if(aw_order_.begin(), aw_order_.end(), [id](auto& entry) { return entry.id == id; });
     if (it == aw_order_.end()) sim_.fail("B response for ID %d with no write outstanding", id);
+    if (!it->written) sim_.fail("B response for ID %d before the last W beat of its burst", id);
     if (id == 1) {
       auto hw = std::find_if(harq_writes_.begin(), harq_writes_.end(),
-                             [&](const HarqWrite& entry) { return entry.range.lo == it->second.lo; });
+                             [&](const HarqWrite& entry) { return entry.range.lo == it->range.lo; });
       if (hw != harq_writes_.end()) harq_writes_.erase(hw);
     }
     aw_order_.erase(it);

@@ -102,6 +102,7 @@ void encode_write_done(Env& env, const WriteBurst& burst) {
   Job& job = *owners.front();
   owners.pop_front();
   job.writes_awaiting_response--;
+  job.last_coded_response = env.sim.cycle;
   Range range = out_range(job);
   for (int beat = 0; beat < burst.beats; beat++)
     for (int k = 0; k < 64; k++) {
@@ -116,13 +117,18 @@ void encode_write_done(Env& env, const WriteBurst& burst) {
 }
 
 // The completion record may only be written once every coded-bit write of its job has its
-// B response, whatever the job's status.
-void encode_completion_issued(Env& env, Job& job) {
+// B response, whatever the job's status. A record whose W beat came ahead of its AW was
+// written from that beat on.
+void encode_completion_issued(Env& env, Job& job, uint64_t issue_cycle) {
   if (job.trap || job.fetch_error) return;
   job.completion_issued = true;
   if (job.writes_awaiting_response)
     env.sim.fail("job %s: completion record issued while %u of its coded-bit writes await their B response",
                  job.name.c_str(), job.writes_awaiting_response);
+  if (job.last_coded_response >= issue_cycle)
+    env.sim.fail("job %s: completion record written from cycle %llu, but a coded-bit write had its B response in "
+                 "cycle %llu",
+                 job.name.c_str(), (unsigned long long)issue_cycle, (unsigned long long)job.last_coded_response);
   job.bytes_before_completion = 0;
   job.byte_writes_before_completion = 0;
   for (uint32_t count : job.byte_writes) {
@@ -306,9 +312,9 @@ void test_encode_cpl_hold(Env& env) {
   int open = 0, peak = 0;
   uint64_t last_coded = 0, coded_while_full = 0;
   auto issue = env.axi.on_write_issue;
-  env.axi.on_write_issue = [&, issue](int id, uint64_t address, int beats) {
+  env.axi.on_write_issue = [&, issue](int id, uint64_t address, int beats, uint64_t issue_cycle) {
     if (id == 0 && ring.overlaps(address, address + 64)) peak = std::max(peak, ++open);
-    issue(id, address, beats);
+    issue(id, address, beats, issue_cycle);
   };
   auto done = env.axi.on_write_done;
   env.axi.on_write_done = [&, done](const WriteBurst& burst) {

@@ -62,6 +62,8 @@ Env::Env(int argc, char** argv, const std::string& test, uint64_t seed)
       memory_pins.push_back([first](MemoryConfig& c) { c.arready = c.awready = c.wready = first; });
     else if (name == "mem_valid")
       memory_pins.push_back([first](MemoryConfig& c) { c.rvalid = c.bvalid = first; });
+    else if (name == "mem_aw_wait")
+      memory_pins.push_back([first](MemoryConfig& c) { c.aw_wait = first; });
     else if (name == "mem_interleave")
       memory_pins.push_back([lo](MemoryConfig& c) { c.interleave = lo != 0; });
     else if (name == "mem_reorder")
@@ -86,6 +88,9 @@ Env::Env(int argc, char** argv, const std::string& test, uint64_t seed)
     regs.pin = [register_pins](AxiLite& lite) {
       for (auto& apply : register_pins) apply(lite);
     };
+
+  // Default memory profile
+  axi.config.aw_wait = 0.25;
 
   sim.add(&regs);
   sim.add(&axi);
@@ -122,12 +127,12 @@ Env::Env(int argc, char** argv, const std::string& test, uint64_t seed)
     if (id != 0) error_answered(false, id, address);
   };
   monitor.on_read = [this](int id, uint64_t address, int beats) { read_accepted(id, address, beats); };
-  axi.on_write_issue = [this](int id, uint64_t address, int beats) {
-    if (id == 0) completion_write(id, address, 0, true);
+  axi.on_write_issue = [this](int id, uint64_t address, int beats, uint64_t issue_cycle) {
+    if (id == 0) completion_write(id, address, 0, true, issue_cycle);
     encode_write_issued(*this, id, address, beats);
   };
   axi.on_write_done = [this](const WriteBurst& burst) {
-    if (burst.id == 0) completion_write(burst.id, burst.address, burst.resp, false);
+    if (burst.id == 0) completion_write(burst.id, burst.address, burst.resp, false, burst.issue_cycle);
     if (burst.id != 0 && burst.resp) error_answered(true, burst.id, burst.address);
     if (burst.id == 1) {
       harq_log_.push_back(burst);
@@ -165,6 +170,7 @@ void Env::set_memory_throughput() {
 
 void Env::set_memory_hostile() {
   axi.config = MemoryConfig{20, 260, 5, 200, 0.35, 0.35, 0.4, 0.5, 0.4, true, true};
+  axi.config.aw_wait = 0.5;
   regs.gap_probability = 0.5;
   regs.ready_probability = 0.4;
 }
@@ -349,7 +355,7 @@ void Env::error_answered(bool write, int id, uint64_t address) {
 }
 
 // COMPLETION RECORD WRITES
-void Env::completion_write(int, uint64_t address, uint8_t resp, bool issue) {
+void Env::completion_write(int, uint64_t address, uint8_t resp, bool issue, uint64_t issue_cycle) {
   for (int r = 0; r < 4; r++) {
     RingDriver& ring = *rings[r];
     if (!ring.cpl_ring().overlaps(address, address + 64)) continue;
@@ -362,8 +368,8 @@ void Env::completion_write(int, uint64_t address, uint8_t resp, bool issue) {
         sim.fail("ring %d completion record for index %u, which was never posted", r, index);
       for (Job* job : in_flight_[r]) {
         if (job->index != index) continue;
-        if (job->record_cycle == 0) job->record_cycle = sim.cycle;
-        if (job->encode) encode_completion_issued(*this, *job);
+        if (job->record_cycle == 0) job->record_cycle = issue_cycle;
+        if (job->encode) encode_completion_issued(*this, *job, issue_cycle);
       }
       cpl_issued_[r]++;
     } else if (resp == 0) {
@@ -797,7 +803,8 @@ void Env::run_jobs(std::vector<Job*> list, uint64_t timeout) {
   while (!all_done()) {
     if (sim.cycle > limit) sim.fail("jobs did not complete within %llu cycles", (unsigned long long)timeout);
     if (stall_limit && sim.cycle - last_completion_ > stall_limit)
-      sim.fail("no completion for %llu cycles with jobs in flight", (unsigned long long)stall_limit);
+      sim.fail("no completion for %llu cycles with jobs in flight; memory port: %s", (unsigned long long)stall_limit,
+               axi.write_state().c_str());
     uint32_t since_doorbell = 0;
     while (next < list.size()) {
       Job& job = *list[next];

@@ -36,7 +36,7 @@ struct Job {
   uint16_t index = 0;
   uint64_t post_cycle = 0;
   uint64_t rung_cycle = 0;    // first check after the doorbell that covers it
-  uint64_t record_cycle = 0;  // completion record write issued
+  uint64_t record_cycle = 0;  // completion record reached the memory (its AW or an earlier W beat)
   uint64_t done_cycle = 0;
   bool sticky_unordered = false;  // may combine or fail against the sticky flag
   bool combined_unordered = false;
@@ -63,6 +63,7 @@ struct Job {
   std::array<uint32_t, 16> record{};
   // Coded-bit writes of an encode job seen on the bus
   uint32_t writes_awaiting_response = 0;
+  uint64_t last_coded_response = 0;  // cycle of the last B response of its coded-bit writes
   bool completion_issued = false;
   std::vector<uint32_t> byte_writes;  // strobed writes per byte of the output buffer
   uint64_t bytes_before_completion = 0;
@@ -139,7 +140,7 @@ class Env {
   void check_decode(Job& job, const Completion& completion);
   void compare(const Job& job, const Range& range, const char* what);
   int owner_of_error(const ErrorRule& rule, bool write, int id, uint64_t address, int beats);
-  void completion_write(int id, uint64_t address, uint8_t resp, bool issue);
+  void completion_write(int id, uint64_t address, uint8_t resp, bool issue, uint64_t issue_cycle);
   void claim_harq_writes(Job& job, const sfec::HarqState& state);
   bool sticky_unordered(const Job& job) const;
   void read_accepted(int id, uint64_t address, int beats);
@@ -184,7 +185,7 @@ void grant_encode(Env& env, Job& job);
 void check_encode(Env& env, Job& job, const Completion& completion);
 void encode_write_issued(Env& env, int id, uint64_t address, int beats);
 void encode_write_done(Env& env, const WriteBurst& burst);
-void encode_completion_issued(Env& env, Job& job);
+void encode_completion_issued(Env& env, Job& job, uint64_t issue_cycle);
 
 // CASES AND TEST HELPERS (jobs.cpp)
 // Jobs a test loads from its case besides those of ring 0

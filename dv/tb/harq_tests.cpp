@@ -615,7 +615,7 @@ void payload_error_held(Env& env, uint32_t min_blocks) {
   };
 
   auto issue = env.axi.on_write_issue;
-  env.axi.on_write_issue = [&rounds, issue](int id, uint64_t address, int beats) {
+  env.axi.on_write_issue = [&rounds, issue](int id, uint64_t address, int beats, uint64_t issue_cycle) {
     for (Round& round : rounds) {
       Job& job = *round.job;
       if (id != 1 || !job.posted || job.done || !harq_range(job).overlaps(address, address + 64ull * beats)) continue;
@@ -626,7 +626,7 @@ void payload_error_held(Env& env, uint32_t min_blocks) {
         if (block < round.block_beats.size()) round.block_beats[block]++;
       }
     }
-    issue(id, address, beats);
+    issue(id, address, beats, issue_cycle);
   };
   auto done = env.axi.on_write_done;
   env.axi.on_write_done = [&env, &rounds, done, out_range](const WriteBurst& burst) {

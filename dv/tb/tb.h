@@ -222,11 +222,20 @@ struct WriteBurst {
   int id = 0;
   uint64_t address = 0;
   int beats = 0;
+  uint64_t issue_cycle = 0;  // AW or first W beat taken, whichever came first
   uint64_t ready_cycle = 0;
   uint64_t done_cycle = 0;  // B response taken
   uint8_t resp = 0;
   std::vector<std::array<uint8_t, 64>> data;
   std::vector<uint64_t> strobe;
+};
+
+// What an AW that waits for W needs before AWREADY. Once a beat of its own burst has been
+// taken, the AW waits no longer, since the master may have no more W to offer.
+enum class AwWait : uint8_t {
+  any_w,     // WVALID high in the cycle
+  own_w,     // the first beat of its own burst offered in the cycle
+  own_beat,  // a beat of its own burst taken in an earlier cycle
 };
 
 struct MemoryConfig {
@@ -241,6 +250,17 @@ struct MemoryConfig {
   double bvalid = 0.8;
   bool interleave = true;
   bool reorder = true;
+  double aw_wait = 0.0;  // share of AWs whose AWREADY waits for W
+  std::vector<AwWait> aw_wait_modes{AwWait::any_w, AwWait::own_w, AwWait::own_beat};  // drawn per AW
+};
+
+// Write channel counts of the memory, for tests that must show that W ran ahead of AW
+struct WriteOrderCounts {
+  uint64_t aw_waited = 0;             // AWs taken that had to wait for W
+  uint64_t aw_waited_cycles = 0;      // cycles with AWVALID high and AWREADY held back for W
+  uint64_t w_beats_ahead = 0;         // W beats taken before their AW
+  uint64_t w_cycles_ahead = 0;        // cycles with WVALID high and its AW not yet taken
+  std::array<uint64_t, 16> aw_by_id{};  // AWs taken, by ID
 };
 
 class AxiMemory : public Agent {
@@ -259,7 +279,8 @@ class AxiMemory : public Agent {
   std::vector<WriteWindow> read_windows;
   std::vector<BHold> b_holds;
   std::function<void(const ErrorRule&, bool write, int id, uint64_t address, int beats)> on_error;
-  std::function<void(int id, uint64_t address, int beats)> on_write_issue;
+  // AW taken, with the cycle in which the burst reached the memory (its AW or an earlier W beat)
+  std::function<void(int id, uint64_t address, int beats, uint64_t issue_cycle)> on_write_issue;
   std::function<void(int id, uint64_t address, int beats)> on_read_issue;
   std::function<void(const WriteBurst& burst)> on_write_done;
   std::function<void(int id, uint64_t address)> on_read_error;  // first beat of a failed read taken
@@ -268,7 +289,9 @@ class AxiMemory : public Agent {
   uint64_t writes = 0;
   uint64_t read_beats = 0;
   uint64_t write_beats = 0;
+  WriteOrderCounts order;
   size_t outstanding() const;
+  std::string write_state() const;  // the write channels, for a test that stalls
 
  private:
   uint8_t inject(bool write, int id, uint64_t address, int beats);
@@ -276,14 +299,28 @@ class AxiMemory : public Agent {
   void check_windows(const WriteBurst& burst);
   void match_writes();
   bool b_held(const WriteBurst& burst);
+  bool own_w_started() const;
+  bool aw_may_go() const;
 
   Sim& sim_;
   Memory& mem_;
   std::map<int, std::deque<ReadBurst>> read_queues_;
   std::map<int, std::deque<WriteBurst>> write_queues_;
   std::deque<WriteBurst> aw_pending_;
-  std::deque<std::vector<std::pair<std::array<uint8_t, 64>, uint64_t>>> w_bursts_;
-  std::vector<std::pair<std::array<uint8_t, 64>, uint64_t>> w_current_;
+  // W bursts taken whole, and the one being taken, each with the cycle of its first beat.
+  // Bursts pair with AWs in AW order, so only one of aw_pending_ and w_bursts_ is ever
+  // non-empty.
+  struct WData {
+    std::vector<std::pair<std::array<uint8_t, 64>, uint64_t>> beats;
+    uint64_t first_cycle = 0;
+  };
+  std::deque<WData> w_bursts_;
+  WData w_current_;
+  bool aw_gated_ = false;  // the next AW waits for W
+  AwWait aw_mode_ = AwWait::any_w;
+  bool aw_gate_drawn_ = false;
+  uint64_t aw_since_ = 0;  // cycle the AW now presented was first seen
+  bool aw_gate_w_ = false;  // WVALID as the gate saw it
   bool arready_ = false;
   bool awready_ = false;
   bool wready_ = false;
@@ -343,6 +380,7 @@ class AxiMonitor : public Agent {
   void check_request(const char* name, const Channel& now, uint64_t address, uint32_t id,
                      uint32_t len, uint32_t size, uint32_t burst, bool write);
   void check_harq_read(uint64_t address, uint32_t len, bool first, bool accepted);
+  void check_harq_write_ahead(const Range& range, const Owners& writers, uint64_t first_beat);
 
   Sim& sim_;
   Channel ar_, aw_;
@@ -350,11 +388,29 @@ class AxiMonitor : public Agent {
   std::array<uint32_t, 16> w_data_hold_{};
   uint64_t w_strobe_hold_ = 0;
   bool w_last_hold_ = false;
-  std::deque<uint32_t> aw_lengths_;
-  std::deque<uint32_t> w_counts_;
+  std::deque<uint32_t> aw_lengths_;  // AWs whose W burst has not ended
+  std::deque<uint32_t> w_counts_;    // W bursts ended ahead of their AW
   uint32_t w_beats_ = 0;
-  std::vector<HarqWrite> harq_writes_;  // accepted on AW, awaiting B
-  std::deque<std::pair<int, Range>> aw_order_;
+  std::deque<uint64_t> w_first_;  // first-beat cycles of W bursts begun ahead of their AW
+  uint64_t aw_taken_ = 0;         // since reset
+  uint64_t w_begun_ = 0;          // W bursts with a beat taken, since reset
+  std::vector<HarqWrite> harq_writes_;  // accepted on AW or on an earlier W beat, awaiting B
+  struct AwEntry {
+    int id;
+    Range range;
+    bool written;  // WLAST taken
+  };
+  std::deque<AwEntry> aw_order_;
+  uint32_t w_ended_ahead_ = 0;  // W bursts ended whose AW is still to come
+  // HARQ reads presented since the oldest W burst begun ahead of its AW, for the write that
+  // burst turns out to be
+  struct HarqRead {
+    Range range;
+    Owners readers;
+    uint64_t presented;
+    uint64_t accepted;  // 0 while pending
+  };
+  std::deque<HarqRead> harq_read_log_;
   bool ar_valid_before_ = false;
 };
 

@@ -397,9 +397,9 @@ void test_early_payload_error(Env& env) {
   Range region = harq_range(victim);
   auto issue = env.axi.on_write_issue;
   auto done = env.axi.on_write_done;
-  env.axi.on_write_issue = [&, issue, region](int id, uint64_t address, int beats) {
+  env.axi.on_write_issue = [&, issue, region](int id, uint64_t address, int beats, uint64_t issue_cycle) {
     if (id == 1 && region.overlaps(address, address + 64ull * beats) && !victim.done) last_harq_write = env.sim.cycle;
-    issue(id, address, beats);
+    issue(id, address, beats, issue_cycle);
   };
   env.axi.on_write_done = [&, done](const WriteBurst& burst) {
     if (burst.id == 2 && burst.resp && !error_cycle) error_cycle = env.sim.cycle;
