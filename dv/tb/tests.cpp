@@ -9,6 +9,7 @@
 #include "polar.h"
 #include "sfec_regs.h"
 #include "storm.h"
+#include "write_order.h"
 
 namespace {
 
@@ -934,6 +935,7 @@ const std::vector<TestEntry> kTests = {
     {"enc-short", test_encode_case, 8000},
     {"dispatch-hold-z96", test_dispatch_hold, 400000},
     {"dispatch-hold-z192", test_dispatch_hold, 400000},
+    {"aw-waits-w", test_aw_waits_w, 600000},
 };
 
 }  // namespace

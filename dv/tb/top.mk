@@ -41,6 +41,9 @@ TOPTB_LIST += doorbell-storm:159
 # Unpacked decodes of all 46 rows
 TOPTB_LIST += cycles-46:162
 
+# Every AW of the memory port waiting for W, on each ring
+TOPTB_LIST += aw-waits-w:165
+
 # Packed groups closing full, on an incompatible block and after the hold on an idle engine,
 # read from the group probe
 TOPTB_LIST += dispatch-hold-z96:163 dispatch-hold-z192:164
@@ -80,7 +83,7 @@ endif
 $(TOPTB_TARGETS): test-top-%: $(TOPTB_BIN)
 	@mkdir -p $(TOPTB_DIR)/$*
 	@case=dv/tests/cases/$*.case; out=$(TOPTB_DIR)/$*; gen=dv/tests/ldpc_image.py; \
-	case $* in pdec-*) gen=dv/tests/polar_image.py;; enc-*|penc-*|dr1-all-*|doorbell-storm|gate) gen=dv/tests/encode_image.py;; esac; \
+	case $* in pdec-*) gen=dv/tests/polar_image.py;; enc-*|penc-*|dr1-all-*|doorbell-storm|gate|aw-waits-w) gen=dv/tests/encode_image.py;; esac; \
 	if [ -f $$case ] && ! { [ $$out/manifest.txt -nt $$case ] && [ $$out/manifest.txt -nt $$gen ] && \
 	  [ $$out/manifest.txt -nt dv/tests/ldpc_image.py ]; }; then \
 	  $(PYTHON) $$gen $$case $$out || exit 1; fi

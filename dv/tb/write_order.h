@@ -1,0 +1,5 @@
+#pragma once
+
+#include "env.h"
+
+void test_aw_waits_w(Env& env);
