@@ -1087,8 +1087,11 @@ void Env::finish() {
                  (unsigned long long)a, memory.read(a), shadow.read(a));
   size_t done = 0;
   for (auto& job : jobs) done += job->done;
-  sim.note("%llu read bursts (%llu beats), %llu write bursts (%llu beats)", (unsigned long long)axi.reads,
-           (unsigned long long)axi.read_beats, (unsigned long long)axi.writes, (unsigned long long)axi.write_beats);
+  sim.note("%llu read bursts (%llu beats), %llu write bursts (%llu beats), %llu AWs that waited for W, %llu W beats "
+           "ahead of their AW",
+           (unsigned long long)axi.reads, (unsigned long long)axi.read_beats, (unsigned long long)axi.writes,
+           (unsigned long long)axi.write_beats, (unsigned long long)axi.order.aw_waited,
+           (unsigned long long)axi.order.w_beats_ahead);
   sim.note("%zu jobs, %llu cycles, %llu bytes compared at completion, %llu at the end, %llu payloads equal to the "
            "transmitted block, %llu HARQ reads checked (%llu with HARQ writes outstanding)",
            done, (unsigned long long)sim.cycle, (unsigned long long)compared_bytes, (unsigned long long)deferred_bytes,

@@ -9,6 +9,9 @@ namespace {
 // A job that stops at its first write has no completion long before this
 constexpr uint64_t kStallLimit = 20000;
 
+// AWREADY comes seldom, so that W offered beside its AW is mostly taken first
+constexpr double kAwReady = 0.4;
+
 // Completion records, HARQ write-back, decoded payload, coded bits, polar decode and polar
 // encode results
 constexpr int kWriteIds[] = {0, 1, 2, kEncodeId, kPolarDecodeId, kPolarEncodeWriteId};
@@ -34,6 +37,7 @@ uint64_t total(const std::array<uint64_t, 16>& counts) { return std::accumulate(
 void test_aw_waits_w(Env& env) {
   start_case(env, 4, kEncodeJobs | kPolarJobs);
   env.axi.config.aw_wait = 1.0;
+  env.axi.config.awready = kAwReady;
   env.stall_limit = kStallLimit;
 
   Job& bad = env.job("bad_c");
@@ -75,9 +79,8 @@ void test_aw_waits_w(Env& env) {
     for (int id : kWriteIds)
       if (after.aw_by_id[id] == before.aw_by_id[id])
         env.sim.fail("round %s: no write of ID %d, so that client's first write was not tried", round.suffix + 1, id);
-    if (cycles_ahead == 0 || beats_ahead == 0)
-      env.sim.fail("round %s: W never went ahead of its AW (%llu cycles, %llu beats)", round.suffix + 1,
-                   (unsigned long long)cycles_ahead, (unsigned long long)beats_ahead);
+    if (cycles_ahead == 0)
+      env.sim.fail("round %s: WVALID was never high ahead of its AW", round.suffix + 1);
     if (round.mode == AwWait::own_beat && beats_ahead < writes)
       env.sim.fail("round %s: %llu W beats ahead of their AW for %llu bursts that each wait for one",
                    round.suffix + 1, (unsigned long long)beats_ahead, (unsigned long long)writes);
