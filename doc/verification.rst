@@ -308,7 +308,8 @@ compared with the design's buffer byte by byte.
   belongs to the one job in flight whose buffer it overlaps, and its bytes must lie
   inside that buffer. The completion record must not be issued while a write of its
   job still awaits its B response, whatever the status, and no write of the job may
-  follow it. A job that ends OK must have written every byte of its buffer exactly
+  follow it. A record whose W beat was taken ahead of its AW counts as issued from
+  that beat. A job that ends OK must have written every byte of its buffer exactly
   once before its completion record. The specification allows a second write of a
   byte, but the encoder has no reason for one, so the harness counts it as an error.
 - A loop-back job writes NumPy noise of its own seed. After the encode completes, the
@@ -351,13 +352,23 @@ one target per test, each with its own seed.
   Traps fail the test on any access to a buffer the design must not touch, and
   ownership windows fail it on any write outside the buffers of posted jobs or on a
   read outside the buffers they read.
+  W beats are taken whether or not their AW has been. AXI4 W data carries no ID, so
+  the bursts pair with AWs in AW order, and a burst falls due for its B response only
+  once both its AW and its WLAST beat are in.
+  A share of the AWs (``MemoryConfig::aw_wait``) waits for W before AWREADY, in one of
+  three ways drawn when the AW is first presented: WVALID high in the cycle, the first
+  beat of its own burst offered, or a beat of its own burst taken in an earlier cycle.
+  An AW whose own burst has a beat taken waits no longer, because the master may have
+  no more W to offer. WVALID is read before the clock edge, so an AW taken on it fails
+  the test if WVALID is low at the edge.
   A hold keeps back the B responses of writes to a chosen range until a release
   condition of the test turns true. Later writes of the same ID wait behind it, as
   AXI orders B responses per ID.
 - Runs on other seeds than the test targets' can replace the timing of a test from the
   command line. The options are ``+mem_read_latency=MIN,MAX`` and
   ``+mem_write_latency=MIN,MAX`` in cycles, ``+mem_ready=P`` for ARREADY, AWREADY and
-  WREADY, ``+mem_valid=P`` for RVALID and BVALID, ``+mem_interleave=0`` and
+  WREADY, ``+mem_aw_wait=P`` for the share of AWs that wait for W,
+  ``+mem_valid=P`` for RVALID and BVALID, ``+mem_interleave=0`` and
   ``+mem_reorder=0`` for R beats and B responses in the order they fall due, and
   ``+lite_gap=P`` and ``+lite_ready=P`` for the register master. They are applied
   again in every cycle, so they also override what the test sets later. Tests that
@@ -367,13 +378,17 @@ one target per test, each with its own seed.
   differs from the model's writes.
 - ``AxiMonitor`` checks the memory port: VALID low in reset, RREADY and BREADY high
   outside it, payload stable while stalled, legal bursts (INCR, 64-byte beats, at
-  most 16 beats, no 4 KB crossing, 40-bit addresses, IDs of this build), W beats
-  matching their AW, and B only for outstanding writes. It fails any HARQ read whose
-  job's region overlaps the region of a HARQ write still awaiting its B response, or a
-  read that lies in no posted job's region. A burst belongs to the jobs whose stored or
-  new span holds it and that have not yet read or written one of its beats, since a job
-  whose write-back has been acknowledged stays posted until the harness takes its
-  completion.
+  most 16 beats, no 4 KB crossing, 40-bit addresses, IDs of this build), W bursts
+  paired with AWs in AW order whether they come before or after them, with WLAST on
+  the AW's last beat and never past 16 beats, and B only for an outstanding write whose
+  WLAST beat has been taken. It fails any HARQ read whose job's region overlaps the
+  region of a HARQ write still awaiting its B response, or a read that lies in no
+  posted job's region. A HARQ write awaits its response from its AW or from an earlier
+  first W beat, so the HARQ reads presented or accepted after such a beat are checked
+  once the AW shows which write the beat began. A burst belongs to the jobs whose
+  stored or new span holds it and that have not yet read or written one of its beats,
+  since a job whose write-back has been acknowledged stays posted until the harness
+  takes its completion.
 - ``RingDriver`` plays software. It posts descriptors, rings the doorbell in batches,
   services completions on the interrupt or by polling, and checks that
   ``DESC_CONS`` and ``CPL_PROD`` never run past the doorbell or the written records
@@ -395,9 +410,9 @@ The model applies poison decisions in ring order, which leaves one result open. 
 combining job whose region overlaps neither the region nor the unsplit entry of the
 decision that set the sticky flag may combine or fail with HARQ_DEP when its doorbell
 came before that job's completion record was issued. ``Env`` takes the doorbell
-cycle as the first check after the write and the completion at the record's AW, so
-the window is never wider than the specification allows. For such a job the record
-is compared with the model run on the table without the flag when the design
+cycle as the first check after the write and the completion at the record's AW, or at
+its W beat when that was taken first, so the window is never wider than the
+specification allows. For such a job the record is compared with the model run on the table without the flag when the design
 combined, and with the ring-order run when it did not. A job that combined has its
 HARQ reads, HARQ writes and payload checked against that run, and the flag is kept
 for the jobs that follow. A job that failed must have issued no HARQ read and left
@@ -491,22 +506,31 @@ The memory profiles are:
      - Read latency (cycles)
      - Write latency (cycles)
      - Ready and valid probability
+     - AWs that wait for W
    * - default
      - 10 to 60
      - 2 to 40
      - 0.7 on AR, AW and W, 0.8 on R and B
+     - 1 in 4
    * - fast
      - 4 to 20
      - 2 to 10
      - 1.0
+     - none
    * - hostile
      - 20 to 260
      - 5 to 200
      - 0.35 on AR and AW, 0.4 on W and B, 0.5 on R
+     - 1 in 2
    * - throughput
      - 200
      - 10 to 30
      - 1.0
+     - none
+
+Tests that set the whole memory timing themselves (the throughput runs, the dispatch
+holds, ``test-top-dr1-all-slots`` and ``test-top-harq-tag-wrap``) have no AW that
+waits for W.
 
 Three invariants of the block are checked in every top-level test:
 
@@ -1636,6 +1660,16 @@ Test targets
        fetch comes for 2,000 cycles while a ring is eligible. ``+storm=0`` writes the
        raises alone. When every register write held its ring off for two cycles, ring
        3 was never fetched during its storm, and that led to the limit writes.
+   * - ``test-top-aw-waits-w``
+     - every AW waits for W, with ``AWREADY`` at 0.4, over three rounds of one job on
+       each ring (LDPC decode with HARQ write-back, LDPC encode, polar decode and polar
+       encode), one round for each way of waiting. The first round starts with a DCI
+       job alone (A = 20, E = 200, RNTI 0x1234), the last with a two-segment polar
+       decode whose second LLR burst gets SLVERR and whose record must still be
+       written. A round fails unless all six write IDs were written, every AW waited,
+       and ``WVALID`` was high ahead of its AW in some cycle. In the round that waits
+       for a taken beat, every burst must have a W beat taken ahead of its AW. A job
+       with no completion for 20,000 cycles fails the test.
    * - ``test-pscl``
      - ``sfec_pscl`` alone, with the cycle target of the N = 1,024 codeword
    * - ``test-pscl-reduced``
@@ -1857,6 +1891,9 @@ What is not verified
   the UCI BLER figures, at N = 32 to 256 only.
 - The design review's polar case R2-1, in which all eight path metrics saturate, is
   checked against the model only (``test-pscl``).
+- The memory model's AWs wait at most for one W beat of their own burst. A slave that
+  holds ``AWREADY`` until it has taken a whole burst is not modelled, because the AXI
+  rules let a slave wait for ``WVALID`` and say nothing of ``WLAST``.
 
 Planted-fault results
 ---------------------
