@@ -9,6 +9,7 @@
 #include "polar.h"
 #include "sfec_regs.h"
 #include "storm.h"
+#include "write_order.h"
 
 namespace {
 
@@ -397,9 +398,9 @@ void test_early_payload_error(Env& env) {
   Range region = harq_range(victim);
   auto issue = env.axi.on_write_issue;
   auto done = env.axi.on_write_done;
-  env.axi.on_write_issue = [&, issue, region](int id, uint64_t address, int beats) {
+  env.axi.on_write_issue = [&, issue, region](int id, uint64_t address, int beats, uint64_t issue_cycle) {
     if (id == 1 && region.overlaps(address, address + 64ull * beats) && !victim.done) last_harq_write = env.sim.cycle;
-    issue(id, address, beats);
+    issue(id, address, beats, issue_cycle);
   };
   env.axi.on_write_done = [&, done](const WriteBurst& burst) {
     if (burst.id == 2 && burst.resp && !error_cycle) error_cycle = env.sim.cycle;
@@ -934,6 +935,7 @@ const std::vector<TestEntry> kTests = {
     {"enc-short", test_encode_case, 8000},
     {"dispatch-hold-z96", test_dispatch_hold, 400000},
     {"dispatch-hold-z192", test_dispatch_hold, 400000},
+    {"aw-waits-w", test_aw_waits_w, 600000},
 };
 
 }  // namespace
