@@ -1462,6 +1462,11 @@ Synthesis and timing. The worst slack is taken after the electrical repair of
      - 15,112
      - +114.6 ps
      - ``make synth SFEC_TOP=sfec_dma_read``
+   * - write engine of ``sfec_dma`` (``sfec_dma_write``), W ahead of AW
+     - 17,222
+     - 2,175
+     - +524.9 ps (``rst_n`` to an output)
+     - ``make synth SFEC_TOP=sfec_dma_write``
    * - ``sfec_ldctl``, 384 lanes, with the write bypass and the dispatch's hold
      - 191,493
      - 25,437
@@ -1531,12 +1536,14 @@ Synthesis and timing. The worst slack is taken after the electrical repair of
   175,224 um2 and +177.8 ps on the same port path, and ``sfec_ldctl`` 190,449 cells
   and +802 ps. The scheduler's worst path between registers ended at the bypass
   shift of the read command, with +1,752.1 ps.
-- ``sfec_ldctl`` with the dispatch's hold is the one row above whose run times
-  ``rst_n`` (Synthesis and timing). Its worst path runs from ``rst_n`` through four
-  buffers of the repaired reset net and the gate of an engine's output valid, with
-  +629.1 ps. Without the reset the worst is the ``llr_in`` ready output, with +741.5 ps,
-  and between registers the order generator's queue count, with +1,820.3 ps. The run
-  took about 7 minutes in all.
+- ``sfec_ldctl`` with the dispatch's hold and ``sfec_dma_write`` are the rows above
+  whose runs time ``rst_n`` (Synthesis and timing). In ``sfec_dma_write`` the reset
+  reaches the client AW readies, and without it the worst path, from a client's AW
+  valid, has +810.4 ps on the mapped netlist. In ``sfec_ldctl`` the worst path runs
+  from ``rst_n`` through four buffers of the repaired reset net and the gate of an
+  engine's output valid, with +629.1 ps. Without the reset the worst is the ``llr_in``
+  ready output, with +741.5 ps, and between registers the order generator's queue
+  count, with +1,820.3 ps. The run took about 7 minutes in all.
 - The output buffer of ``sfec_ldctl`` is built from flops (eight arrays of 96 x 22),
   which adds about 100,000 cells and 11,000 um2 to the unit.
 - The three ``sfec_pscl`` builds have their worst path at an output port, from the
