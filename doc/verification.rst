@@ -409,15 +409,15 @@ one target per test, each with its own seed.
 The model applies poison decisions in ring order, which leaves one result open. A
 combining job whose region overlaps neither the region nor the unsplit entry of the
 decision that set the sticky flag may combine or fail with HARQ_DEP when its doorbell
-came before that job's completion record was issued. ``Env`` takes the doorbell
-cycle as the first check after the write and the completion at the record's AW, or at
-its W beat when that was taken first, so the window is never wider than the
-specification allows. For such a job the record is compared with the model run on the table without the flag when the design
-combined, and with the ring-order run when it did not. A job that combined has its
-HARQ reads, HARQ writes and payload checked against that run, and the flag is kept
-for the jobs that follow. A job that failed must have issued no HARQ read and left
-its payload and HARQ region unchanged. Apart from this case and a clear written with
-jobs in flight (below), every job has exactly one expected result.
+came before that job's completion record was issued. ``Env`` takes the doorbell cycle
+as the first check after the write and the completion at the record's AW, or at its W
+beat when that was taken first, so the window is never wider than the specification
+allows. For such a job the record is compared with the model run on the table without
+the flag when the design combined, and with the ring-order run when it did not. A job
+that combined has its HARQ reads, HARQ writes and payload checked against that run,
+and the flag is kept for the jobs that follow. A job that failed must have issued no
+HARQ read and left its payload and HARQ region unchanged. Apart from this case and a
+clear written with jobs in flight (below), every job has exactly one expected result.
 
 ``HARQ_CTRL[0]`` may be written while ring 0 jobs are in flight. The specification says
 what the clear does to the table, but not where it falls among the steps of those
@@ -1278,15 +1278,15 @@ Planted fault M62 in ``sfec_ldctl_dispatch`` survives ``test-top-dispatch-hold-z
 (38 seconds) and is shown to be unobservable. It resets the hold counter to ones. The
 counter is read only by the hold's close and its own increment, and both need an open
 group. Reset clears the open flag, and only the last beat of a block sets it, which
-clears the counter in the same cycle, so the reset value is never read.
-``formal-m62`` builds a miter of the dispatch and its faulty copy as ``formal-m57``
-does, and asserts the ports and the whole register state equal, the counters only
-while a group is open. Yosys lists 19 registers in the dispatch, and the wrapper
-names all of them. With Bitwuzla the proof takes 8 seconds. An eqy job in the
-manner of M05, with the counters unmatched and the module in one partition, does not
-close. Its induction step failed at one to four steps, where the counters may differ
-while a group is open, and the solver's 300-second limit ended the fifth, after
-12 minutes in all and at 1.4 million variables a step. With the copy of M63 in place of M62, the induction of
+clears the counter in the same cycle, so the reset value is never read. ``formal-m62``
+builds a miter of the dispatch and its faulty copy as ``formal-m57`` does, and asserts
+the ports and the whole register state equal, the counters only while a group is open.
+Yosys lists 19 registers in the dispatch, and the wrapper names all of them. With
+Bitwuzla the proof takes 8 seconds. An eqy job in the manner of M05, with the counters
+unmatched and the module in one partition, does not close. Its induction step failed
+at one to four steps, where the counters may differ while a group is open, and the
+solver's 300-second limit ended the fifth, after 12 minutes in all and at 1.4 million
+variables a step. With the copy of M63 in place of M62, the induction of
 ``formal-m62`` fails, and a bounded run of 6 steps of the same wrapper finds a
 counterexample at step 2.
 
