@@ -6,7 +6,10 @@ Soltau-FEC is a 5G NR channel-coding offload block in SystemVerilog. Software po
 back to memory. It runs on one clock, targeting 333 MHz on ASAP7. Release 1.0 is
 commit e8472d6. This tree adds the write-path bypass of the LDPC engines, the first part
 of the orthogonal row pairs of BG1 that release 1.1 is to bring, and a hold before a
-packed group closes on an idle engine. The pairs themselves are not built yet.
+packed group closes on an idle engine. It also offers the W beats of a write burst on the
+memory port without waiting for their AW, as AXI allows, times the reset in `make
+synth` and counts the ports' minimum delays from the clock tree at each corner. The
+pairs themselves are not built yet.
 
 Ring 0 decodes LDPC transport blocks through two 384-lane layered decoders with HARQ
 combining, ring 1 encodes them, ring 2 decodes UCI polar codewords with an eight-path
@@ -77,14 +80,14 @@ target names are in the design notes (Measured results).
 
 | Measure | Target | Measured | Run |
 | --- | --- | --- | --- |
-| Decoded throughput, 200 BG1 blocks in the target's conditions | 4.0 Gb/s | 7.55 Gb/s (74,303 cycles) | `make test-top-throughput` |
+| Decoded throughput, 200 BG1 blocks in the target's conditions | 4.0 Gb/s | 7.55 Gb/s (74,297 cycles) | `make test-top-throughput` |
 | Engine busy in that run | 85% each | 97.6% and 97.6% | `make test-top-throughput` |
-| The same blocks as RV2 retransmissions, Ncb 9,600 | 85% | 7.55 Gb/s (74,315 cycles), 97.6% and 97.6% | `make test-top-throughput-retx` |
-| 200 one-block retransmissions, Z = 384 | 85% | 7.55 Gb/s (74,331 cycles), 97.5% and 97.5% | `make test-top-throughput-retx1` |
-| 25 combine-only TBs of eight blocks, Z = 384 | 85% | 7.55 Gb/s (74,303 cycles), 97.6% and 97.6% | `make test-top-throughput-combine` |
+| The same blocks as RV2 retransmissions, Ncb 9,600 | 85% | 7.55 Gb/s (74,322 cycles), 97.5% and 97.5% | `make test-top-throughput-retx` |
+| 200 one-block retransmissions, Z = 384 | 85% | 7.55 Gb/s (74,319 cycles), 97.6% and 97.6% | `make test-top-throughput-retx1` |
+| 25 combine-only TBs of eight blocks, Z = 384 | 85% | 7.55 Gb/s (74,328 cycles), 97.5% and 97.5% | `make test-top-throughput-combine` |
 | 200 one-block retransmissions, Z = 96, RV2, G = Ncb = 25Z, four to a bank | 85%, and 5.64 Gb/s (release 1.0) | 92.9% and 92.9%, 6.39 Gb/s, 109 cycles a block, 4.00 blocks a group | `make test-top-throughput-z96` |
-| The same at Z = 192, two to a bank | 85% | 95.9% and 95.9%, 7.12 Gb/s, 196 cycles a block, 2.00 blocks a group | `make test-top-throughput-z192` |
-| Busy counter rise in three 12,000-cycle W stalls | blocks inside times cycles a block | 2,346, 2,449 and 2,474 against 7,250 each (5.21 Gb/s, 67.3% busy, targets not applied) | `make test-top-throughput-stall` |
+| The same at Z = 192, two to a bank | 85% | 95.9% and 95.9%, 7.11 Gb/s, 197 cycles a block, 2.00 blocks a group | `make test-top-throughput-z192` |
+| Busy counter rise in three 12,000-cycle W stalls | blocks inside times cycles a block | 2,105, 2,721 and 2,534 against 7,250, 7,975 and 7,250 (5.20 Gb/s, 67.2% busy, targets not applied) | `make test-top-throughput-stall` |
 | LDPC BLER 1e-2 gap to py3gpp, 8 iterations, BG1 R = 1/3, 1/2, 0.9 and BG2 R = 1/3, 1/2, 1,400 frames a point | 0.25 dB | −0.17, −0.07, +0.03 and −0.07, −0.01 dB (about ±0.05 dB) | `make bler` |
 | The same, BG2 R = 0.9 | 0.25 dB | +0.247 ± 0.018 dB (model 5.544 ± 0.011, py3gpp 5.297 ± 0.014 dB), model of commit b013034 | `make bler-precise` |
 | UCI BLER 1e-2 gap to the project's floating-point SCL decoder in NumPy (py3gpp has no list decoder), L = 8, A = 12, 19, 300, 20,000 frames or 100 errors a point | 0.25 dB | +0.03, +0.01 and +0.02 dB | `make bler-polar` |
@@ -95,22 +98,28 @@ target names are in the design notes (Measured results).
 Release 1.0 is commit e8472d6, whose `rtl/` had not changed since commit 152924d. Every
 release 1.0 run was taken on that `rtl/`, except two layout pieces that predate changes
 leaving their logic unchanged (design notes, Layouts). This tree changes `rtl/` in
-`sfec_ldctl` and `sfec_ldcore` only. The rows marked "this tree" were run on it, and the
-others are release 1.0's. For the units that this tree leaves alone they still hold.
+`sfec_ldctl`, `sfec_ldcore` and the write engine of `sfec_dma` only. The rows marked
+"this tree" were run on it, and the others are release 1.0's. For the units that this
+tree leaves alone they still hold.
 
 A layout is clean with every net routed, no router DRC violation and no negative setup
 or hold slack at the WC and BC corners. Every layout runs from the one `syn/config.mk`
 and `syn/constraint.sdc`, the large units in pieces and `sfec_ldcore`, `sfec_ldctl` and
-`sfec_pscl` at reduced sizes (design notes, Layout pieces).
+`sfec_pscl` at reduced sizes (design notes, Layout pieces). Every layout below ran under
+the earlier port minimum delays of that file (500 ps at inputs and 20 ps at outputs,
+from the clock port), and none under the present ones, which count from the clock's
+arrival at the unit's flops (design notes, Synthesis and timing).
 
 | Check | Requirement | Result | Run |
 | --- | --- | --- | --- |
 | Synthesis of `sfec_top`, 384 lanes, slow corner, before placement | 3.0 ns | met, +445.8 ps, 2,885,491 cells, 1,059 macros, commit 8abe525 (release 1.0) | `make synth` |
 | Synthesis of the reduced top | 3.0 ns | met, +445.8 ps, 1,172,498 cells, commit a0e96f6 (release 1.0) | `make synth SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` |
-| Synthesis of `sfec_ldctl` and `sfec_ldcore`, 384 lanes, with the write bypass, before the dispatch's hold | 3.0 ns | met, +801.9 ps and +226.2 ps | `make synth SFEC_TOP=sfec_ldctl`, `SFEC_TOP=sfec_ldcore` |
+| Synthesis of `sfec_ldctl`, 384 lanes, with the dispatch's hold and the reset timed, this tree | 3.0 ns | met, +629.1 ps (`rst_n` to an output), 191,493 cells | `make synth SFEC_TOP=sfec_ldctl` |
+| Synthesis of `sfec_ldcore`, 384 lanes, with the write bypass, `rst_n` a false path | 3.0 ns | met, +226.2 ps | `make synth SFEC_TOP=sfec_ldcore` |
+| Synthesis of `sfec_dma_write` with W ahead of AW and the reset timed, this tree | 3.0 ns | met, +524.9 ps (`rst_n` to an output), 17,222 cells | `make synth SFEC_TOP=sfec_dma_write` |
 | Layout of `sfec_host`, whole | clean | clean, least setup slack +643.8 ps, least hold slack +0.7 ps | `make pnr`, design notes (Layouts) |
 | Layout of `sfec_tbcrc_enc`, whole | clean | clean, least setup slack +519.0 ps, least hold slack +3.5 ps | `make pnr`, design notes (Layouts) |
-| Layout of `sfec_dma`, 2 pieces | clean | clean, least setup slack +262 ps, least hold slack +4 ps | `make pnr`, design notes (Layouts) |
+| Layout of `sfec_dma`, 2 pieces | clean | clean before the W stream that may lead AW, least setup slack +262 ps, least hold slack +4 ps; not run on this tree | `make pnr`, design notes (Layouts) |
 | Layout of `sfec_tbcrc`, 2 pieces | clean | clean, least setup slack +518 ps, least hold slack +1 ps | `make pnr`, design notes (Layouts) |
 | Layout of `sfec_ldrr`, 5 pieces | clean | clean, least setup slack +96 ps, least hold slack +4 ps | `make pnr`, design notes (Layouts) |
 | Layout of `sfec_harq`, 5 pieces, the writer's beat buffer at one eighth of its width | clean | clean, least setup slack +48 ps, least hold slack +2 ps | `make pnr`, design notes (Layouts) |
@@ -122,9 +131,9 @@ and `syn/constraint.sdc`, the large units in pieces and `sfec_ldcore`, `sfec_ldc
 | Layout of `sfec_penc`, 3 pieces | clean | clean, least setup slack +143 ps, least hold slack +3 ps | `make pnr`, design notes (Layouts) |
 | Gate-level test on the reduced top's netlist | test `gate` passes | passes, 7 jobs in 2,190 cycles as on the RTL, commit a0e96f6 (release 1.0) | `make gate-test` |
 | Gate-level reset from X on that netlist | every control output known | all known, ID read after 86 cycles, commit a0e96f6 (release 1.0) | `make gate-reset` |
-| Line and branch coverage, cover points, this tree | 90% each, all | 95.5% of lines (3,015 of 3,157) and 98.5% of branches (2,134 of 2,166), lowest unit `common`, 84.0% and 95.2%; every cover point of the plan | `make coverage-check` in `make ci` |
-| Planted faults M01 to M61 (M55, M56 placed by hand), this tree | caught or equivalent, two waived at most | all caught but M05, M06, M32, M38 (equivalent by eqy), M33, M57 (unobservable by SymbiYosys), M18, M30 (waived) | `make mutant-<id>` in `make ci` |
-| Proofs of host completions, FIFOs, M33, M57, this tree | proof | proved for traces of any length | `make formal-host_cpl`, `formal-fifo`, `formal-m33`, `formal-m57` |
+| Line and branch coverage, cover points, this tree | 90% each, all | 95.5% of lines (3,020 of 3,162) and 98.6% of branches (2,137 of 2,168), lowest unit `common`, 84.0% and 95.8%; all 41 cover points of the plan | `make coverage-check` in `make ci` |
+| Planted faults M01 to M65 (M55, M56 placed by hand), this tree | caught or equivalent, two waived at most | all caught but M05, M06, M32, M38 (equivalent by eqy), M33, M57, M62 (unobservable by SymbiYosys), M18, M30 (waived) | `make mutant-<id>` in `make ci` |
+| Proofs of host completions, FIFOs, M33, M57, M62, this tree | proof | proved for traces of any length | `make formal-host_cpl`, `formal-fifo`, `formal-m33`, `formal-m57`, `formal-m62` |
 | Proofs of fetch, DMA read order, HARQ interlock, this tree | proof | bounded, 16, 14 and 12 cycles from reset | `make formal-host_fetch`, `formal-dma_read`, `formal-harq` |
 | CI on a clean clone, two cores | half an hour (aim), 60 minutes at most | release 1.0: 41 min 4 s, 182 of 182 targets passed, commit 8abe525, nothing else running, 1-minute load average 0.00 at the start, 8-core machine; commit 8b77099 (the write bypass): 35 min 42 s on two cores, 189 of 189 passed, 70.8 processor-minutes, 8-core machine whose other six cores ran simulations throughout (1-minute load average 2 to 12), so not an idle figure; the dispatch's hold: not measured on two cores | `.ci/run` under `taskset -c 0,1` |
 
@@ -132,6 +141,9 @@ and `syn/constraint.sdc`, the large units in pieces and `sfec_ldcore`, `sfec_ldc
 
 - The orthogonal row pairs of BG1, the rest of release 1.1, are not built, so rows 20 to 45 still issue one circulant a cycle (design review, Review of the orthogonal row pairs).
 - The full-size and reduced-top syntheses, the gate-level runs and the layouts of `sfec_ldctl` and `sfec_ldcore` predate the write bypass and have no complete run on this tree (Sign-off).
+- No layout has run under the port minimum delays of this tree, and the layouts of `sfec_dma` predate its W stream, which no longer waits for AW (Sign-off).
+- The reduced top's netlist predates the W stream, so `make gate-test` on it meets AWs that wait for W, which that netlist does not serve, and is not run until the reduced top is synthesized again (Sign-off).
+- A write client must give a beat it is asked for within three cycles (`a_w_data_ready` in `sfec_dma_chk`), a bound read from the clients' logic and measured at one cycle, not proved (design notes, sfec_dma).
 - `sfec_pscl_llr` is laid out whole at 8 processing elements per path only, as at 16 its 22,837 ports without the lanes need a die that did not route in 21.7 GB (design notes, Layout pieces).
 - The full-size top has no gate-level run, as its netlist needs about 32 GB in Icarus (verification notes, Gate-level tests).
 - The DMA read buffer's half-cycle read address path is the worst path of both tops (design notes, Top-level synthesis).
@@ -147,7 +159,6 @@ and `syn/constraint.sdc`, the large units in pieces and `sfec_ldcore`, `sfec_ldc
 - A poison decision up to 2 cycles past the bound goes unseen in `test-top-harq-clear-flight` (verification notes, What is not verified).
 - A read by a HARQ_DEP job is named only where no other job in flight shares the beat, as all share one AXI ID (verification notes, Top-level harness).
 - The test `gate` misses some wrong build sizes and cannot run with N up to 128, because of its job sizes (verification notes, Gate-level tests).
-- The dispatch's hold before an idle close has no planted faults, no unit synthesis of `sfec_ldctl` and no two-core CI figure yet (Sign-off).
 - A TB of more than nine 113-beat blocks, or three of 297, pays a HARQ write-back turn inside the TB (design notes, Batches).
 - A failing job still reads the stored HARQ values of its blocks already decided, which were read ahead (design notes, Batches).
 - The planner's time per TB is counted, not measured, at about 50 cycles for one block (design notes, sfec_tbcrc).
