@@ -1274,13 +1274,16 @@ top. Every port has a maximum and a minimum delay:
      - 900 ps
      - 0 ps from the clock's arrival at the unit's flops
 
-Every flop of the block hangs on one balanced clock tree, so the minimum delays count
-from the clock's arrival at a flop of the unit (the reference pin in
-``syn/constraint.sdc``) rather than from the clock port. After clock-tree synthesis the
+The maximum delays count from the clock edge at the clock port, for which
+``syn/constraint.sdc`` has a virtual clock. Every flop of the block hangs on one
+balanced clock tree, so the minimum delays count from the clock's arrival at a flop of
+the unit (the reference pin of the SDC) instead. After clock-tree synthesis the
 propagated clock gives that arrival at each corner, and before it the arrival is zero.
 An input may change from then on and an output holds its value until then, so the hold
 of a path between two units is checked once, in the unit that receives it. The block's
-own ports follow the same rule (interface specification, Ports).
+own ports follow the same rule (interface specification, Ports). The two kinds of delay
+are set on different clocks, because OpenSTA keeps one reference pin for both kinds of
+a port on one clock.
 
 ``rst_n`` reaches every flop as one net, which Yosys leaves unbuffered. ``make synth``
 therefore leaves it out of the mapped netlist's figures and times it after the

@@ -5,22 +5,28 @@ set output_max [expr {$clk_period * 0.30}]
 create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
-set inputs [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay -max $input_max -clock clk $inputs
-set_output_delay -max $output_max -clock clk [all_outputs]
+# PORT DELAYS
+# The maximum delays count from the clock edge at the clock port, which the virtual clock
+# clk_port stands for. Every flop of the block hangs on one balanced clock tree, so the
+# minimum delays count from the clock's arrival at a flop of this unit instead, which the
+# propagated clock gives at each corner. An input may change from that arrival on and an
+# output must hold until it, so the hold of a path from one unit to another is checked
+# once, in the unit that receives it. The two kinds of delay are set on different clocks
+# because a port keeps one reference pin for both kinds on one clock.
+create_clock -name clk_port -period $clk_period
+set_clock_uncertainty 50 [get_clocks clk_port]
 
-# PORT MINIMUM DELAYS
-# Every flop of the block hangs on one balanced clock tree, so the earliest change at a
-# port is counted from the clock's arrival at a flop of this unit, which the propagated
-# clock gives at each corner, rather than from the clock port. An input may change from
-# that arrival on and an output must hold until it, so the hold of a path from one unit to
-# another is checked once, in the unit that receives it.
+set inputs [delete_from_list [all_inputs] [get_ports clk]]
+set_input_delay -max $input_max -clock clk_port $inputs
+set_output_delay -max $output_max -clock clk_port [all_outputs]
+
 set reference_clock_pin [lindex [all_registers -rise_clock clk -clock_pins] 0]
 if { $reference_clock_pin eq "" } {
   error "no rising-edge register for the port minimum delays"
 }
-set_input_delay -min 0 -clock clk -reference_pin $reference_clock_pin $inputs
-set_output_delay -min 0 -clock clk -reference_pin $reference_clock_pin [all_outputs]
+set_input_delay -min 0 -clock clk -reference_pin $reference_clock_pin -add_delay $inputs
+set_output_delay -min 0 -clock clk -reference_pin $reference_clock_pin -add_delay \
+  [all_outputs]
 
 # MACRO HOLD MARGIN
 # Hold is repaired with 30 ps more uncertainty at the macro clock pins, and the corner

@@ -24,7 +24,7 @@ report_checks -scenes WC -path_delay max -group_path_count 2 -endpoint_path_coun
 # them here, as placement would, keeps those slews out of the logic-depth figures.
 repair_design
 unset_path_exceptions -from [get_ports rst_n]
-set_input_delay -max $reset_input_max -clock clk [get_ports rst_n]
+set_input_delay -max $reset_input_max -clock clk_port -add_delay [get_ports rst_n]
 puts "after repair_design:"
 report_design_area
 report_worst_slack -max -digits 1
