@@ -44,7 +44,7 @@ elab:
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s $(BUILD)/elab/elab.ys > $(BUILD)/elab/yosys.out 2>&1 || \
 	  { tail -20 $(BUILD)/elab/yosys.out; exit 1; }
 	grep -q "^End of script" $(BUILD)/elab/yosys.log
-	! grep -E "^(Warning|ERROR)" $(BUILD)/elab/yosys.log | grep -v "Replacing memory"
+	! grep -E "^(Warning:|ERROR)" $(BUILD)/elab/yosys.log | grep -v "Replacing memory"
 
 $(BUILD)/elab/files.f: FORCE
 	mkdir -p $(BUILD)/elab

@@ -1272,7 +1272,7 @@ top. Every port has a maximum and a minimum delay:
      - 0 ps from the clock's arrival at the unit's flops
    * - outputs
      - 900 ps
-     - 0 ps from the clock's arrival at the unit's flops
+     - 50 ps from the clock's arrival at the unit's flops
 
 The maximum delays count from the clock edge at the clock port, for which
 ``syn/constraint.sdc`` has a virtual clock. Every flop of the block hangs on one
@@ -1280,16 +1280,17 @@ balanced clock tree, so the minimum delays count from the clock's arrival at a f
 the unit (the reference pin of the SDC) instead. After clock-tree synthesis the
 propagated clock gives that arrival at each corner, and before it the arrival is zero.
 An input may change from then on and an output holds its value until then, so the hold
-of a path between two units is checked once, in the unit that receives it. The block's
-own ports follow the same rule (interface specification, Ports). The two kinds of delay
-are set on different clocks, because OpenSTA keeps one reference pin for both kinds of
-a port on one clock.
+of a path between two units is checked once, in the unit that receives it. The output
+minimum of 50 ps takes back the clock uncertainty, which that check already counts.
+The block's own ports follow the same rule (interface specification, Ports). The two
+kinds of delay are set on different clocks, because OpenSTA keeps one reference pin
+for both kinds of a port on one clock.
 
 ``rst_n`` reaches every flop as one net, which Yosys leaves unbuffered. ``make synth``
 therefore leaves it out of the mapped netlist's figures and times it after the
-electrical repair has buffered it, with an input delay of 1,200 ps: the port's 900 ps
-and 300 ps for the wires of a tree across the die, which the wire-load model does not
-see. The figures are under Synthesis and layout results.
+electrical repair has buffered it. Its input delay of 1,200 ps adds 300 ps to the
+port's 900 ps for the wires of a tree across the die, which the wire-load model does
+not see. The figures are under Synthesis and layout results.
 
 Two rules keep the 384-lane engine in time and in reach of synthesis:
 
@@ -2250,14 +2251,16 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - 29 min, 2.1 GB
      - none
 
-The clean layouts ran from ``syn/config.mk`` and ``syn/constraint.sdc`` of the current
-tree. Their RTL is that of the current tree, with two differences that leave the logic
-unchanged. The DMA arbiter inside ``sfec_dma_write`` has since been rewritten to the
-same grant function, checked over every request pattern, and the FIFO wrapper inside
-``sfec_tbcrc_enc`` has gained parameters whose defaults build the same FIFO. The
-layout of ``sfec_dma_write`` also predates a change of its W stream, which now counts
-bursts from their acceptance rather than from their AW handshake. The change swaps the
-input of one 6-bit counter, and the block was not laid out again.
+The clean layouts ran from ``syn/config.mk`` of the current tree and from
+``syn/constraint.sdc`` as it was before the port minimum delays counted from the clock
+tree (500 ps at inputs and 20 ps at outputs, from the clock port), so none of them holds
+for the present port budgets. Their RTL is that of the current tree with three
+differences. Two leave the logic unchanged: the DMA arbiter inside ``sfec_dma_write``
+has since been rewritten to the same grant function, checked over every request
+pattern, and the FIFO wrapper inside ``sfec_tbcrc_enc`` has gained parameters whose
+defaults build the same FIFO. The third is the W stream of ``sfec_dma_write``, which
+now counts bursts from their acceptance rather than from their AW handshake, and that
+piece was not laid out again.
 
 - Detailed routing of the largest pieces peaks near 20 GB or more, so each of them
   must run alone on the machine: ``sfec_dma_read`` (21.7 GB), ``sfec_ldcore``

@@ -40,11 +40,12 @@ The block has one clock and one synchronous active-low reset.
      - 4
      - one level interrupt per ring
 
-Every input is sampled, and every output launched, by flops on the block's one clock
-tree. An input must hold its value until the clock edge has reached those flops, the
-tree's insertion delay after the edge at ``clk``, and every output holds its value until
-then. An integrator meets this by driving the inputs from flops on a tree balanced with
-the block's and by meeting the hold time of each receiving flop in its own input path.
+Every input is sampled by flops on the block's one clock tree, and every output comes
+from such flops or from ``rst_n`` through gates. An input must hold its value until the
+clock edge has reached those flops, the tree's insertion delay after the edge at
+``clk``, and every output holds its value until then. An integrator meets this by
+driving the inputs, ``rst_n`` among them, from flops on a tree balanced with the
+block's and by meeting the hold time of each receiving flop in its own input path.
 
 The memory port issues INCR bursts of full 64-byte beats (``AxSIZE`` = 6), at most
 16 beats long, never crossing a 4 KB boundary. Partial beats are written with

@@ -1,9 +1,10 @@
 set clk_period 3000
+set clk_uncertainty 50
 set input_max [expr {$clk_period * 0.30}]
 set output_max [expr {$clk_period * 0.30}]
 
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty $clk_uncertainty [get_clocks clk]
 
 # PORT DELAYS
 # The maximum delays count from the clock edge at the clock port, which the virtual clock
@@ -11,10 +12,11 @@ set_clock_uncertainty 50 [get_clocks clk]
 # minimum delays count from the clock's arrival at a flop of this unit instead, which the
 # propagated clock gives at each corner. An input may change from that arrival on and an
 # output must hold until it, so the hold of a path from one unit to another is checked
-# once, in the unit that receives it. The two kinds of delay are set on different clocks
-# because a port keeps one reference pin for both kinds on one clock.
+# once, in the unit that receives it. The output minimum takes back the clock uncertainty,
+# which the receiving unit's input check already counts. The two kinds of delay are set on
+# different clocks, because a port keeps one reference pin for both kinds on one clock.
 create_clock -name clk_port -period $clk_period
-set_clock_uncertainty 50 [get_clocks clk_port]
+set_clock_uncertainty $clk_uncertainty [get_clocks clk_port]
 
 set inputs [delete_from_list [all_inputs] [get_ports clk]]
 set_input_delay -max $input_max -clock clk_port $inputs
@@ -25,8 +27,8 @@ if { $reference_clock_pin eq "" } {
   error "no rising-edge register for the port minimum delays"
 }
 set_input_delay -min 0 -clock clk -reference_pin $reference_clock_pin -add_delay $inputs
-set_output_delay -min 0 -clock clk -reference_pin $reference_clock_pin -add_delay \
-  [all_outputs]
+set_output_delay -min $clk_uncertainty -clock clk -reference_pin $reference_clock_pin \
+  -add_delay [all_outputs]
 
 # MACRO HOLD MARGIN
 # Hold is repaired with 30 ps more uncertainty at the macro clock pins, and the corner

@@ -375,7 +375,9 @@ module sfec_dma_chk
 
   // HARQ READ AFTER WRITE
   // A HARQ read never overlaps a HARQ write still waiting for its B response. HARQ
-  // writes are answered in AW order, so the open ones form a queue.
+  // writes are answered in AW order, so the open ones form a queue. A write counts here
+  // from its AW on the bus, so one whose W has gone ahead while its AW waits in the skid
+  // is not yet seen. The client-side check counts every write from its acceptance.
   addr_t                   harq_addr_list     [ListDepth];
   logic      [        7:0] harq_len_list      [ListDepth];
   list_ptr_t               harq_head_q;

@@ -98,7 +98,7 @@ target names are in the design notes (Measured results).
 Release 1.0 is commit e8472d6, whose `rtl/` had not changed since commit 152924d. Every
 release 1.0 run was taken on that `rtl/`, except two layout pieces that predate changes
 leaving their logic unchanged (design notes, Layouts). This tree changes `rtl/` in
-`sfec_ldctl`, `sfec_ldcore` and the write engine of `sfec_dma` only. The rows marked
+`sfec_ldctl`, `sfec_ldcore`, and the write engine and checker of `sfec_dma` only. The rows marked
 "this tree" were run on it, and the others are release 1.0's. For the units that this
 tree leaves alone they still hold.
 
@@ -129,7 +129,7 @@ arrival at the unit's flops (design notes, Synthesis and timing).
 | Layout of `sfec_pfront`, 4 pieces | clean | clean, least setup slack +292 ps, least hold slack +0.3 ps | `make pnr`, design notes (Layouts) |
 | Layout of `sfec_pscl`, 8 pieces at 16 lanes and N up to 256, `sfec_pscl_llr` at 8 lanes | clean | clean, least setup slack +15 ps, least hold slack +3 ps | `make pnr`, design notes (Layouts) |
 | Layout of `sfec_penc`, 3 pieces | clean | clean, least setup slack +143 ps, least hold slack +3 ps | `make pnr`, design notes (Layouts) |
-| Gate-level test on the reduced top's netlist | test `gate` passes | passes, 7 jobs in 2,190 cycles as on the RTL, commit a0e96f6 (release 1.0) | `make gate-test` |
+| Gate-level test on the reduced top's netlist | test `gate` passes | passed with the harness and RTL of commit a0e96f6 (release 1.0), 7 jobs in 2,190 cycles as on that RTL; not run on this tree | `make gate-test` |
 | Gate-level reset from X on that netlist | every control output known | all known, ID read after 86 cycles, commit a0e96f6 (release 1.0) | `make gate-reset` |
 | Line and branch coverage, cover points, this tree | 90% each, all | 95.5% of lines (3,020 of 3,162) and 98.6% of branches (2,137 of 2,168), lowest unit `common`, 84.0% and 95.8%; all 41 cover points of the plan | `make coverage-check` in `make ci` |
 | Planted faults M01 to M65 (M55, M56 placed by hand), this tree | caught or equivalent, two waived at most | all caught but M05, M06, M32, M38 (equivalent by eqy), M33, M57, M62 (unobservable by SymbiYosys), M18, M30 (waived) | `make mutant-<id>` in `make ci` |
@@ -143,7 +143,7 @@ arrival at the unit's flops (design notes, Synthesis and timing).
 - The full-size and reduced-top syntheses, the gate-level runs and the layouts of `sfec_ldctl` and `sfec_ldcore` predate the write bypass and have no complete run on this tree (Sign-off).
 - No layout has run under the port minimum delays of this tree, and the layouts of `sfec_dma` predate its W stream, which no longer waits for AW (Sign-off).
 - The reduced top's netlist predates the W stream, so `make gate-test` on it meets AWs that wait for W, which that netlist does not serve, and is not run until the reduced top is synthesized again (Sign-off).
-- A write client must give a beat it is asked for within three cycles (`a_w_data_ready` in `sfec_dma_chk`), a bound read from the clients' logic and measured at one cycle, not proved (design notes, sfec_dma).
+- A write client must give a beat it is asked for within three cycles (`a_w_data_ready` in `sfec_dma_chk`), a bound read from the clients' logic, not proved (design notes, sfec_dma).
 - `sfec_pscl_llr` is laid out whole at 8 processing elements per path only, as at 16 its 22,837 ports without the lanes need a die that did not route in 21.7 GB (design notes, Layout pieces).
 - The full-size top has no gate-level run, as its netlist needs about 32 GB in Icarus (verification notes, Gate-level tests).
 - The DMA read buffer's half-cycle read address path is the worst path of both tops (design notes, Top-level synthesis).
