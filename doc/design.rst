@@ -1618,29 +1618,33 @@ under five minutes.
 Top-level synthesis
 ~~~~~~~~~~~~~~~~~~~
 
-The full-size ``sfec_top`` (384 lanes, ``make synth``) of commit 8abe525, whose
-``rtl/`` is that of the release tree, maps to 2,885,491 cells and 1,059 macros in
-621,969 um2, in 2 hours 3 minutes of Yosys with a peak of 11.8 GB, alone on the
-machine (``taskset -c 2-7``). Timing took about 19 minutes; its peak memory was not
-recorded. An earlier tree, before the host fetch's capped turn wait and limit writes
-and the RAM groups of five stores, mapped to 2,875,535 cells and 1,057 macros with
-+473.2 ps.
+The full-size ``sfec_top`` (384 lanes, ``make synth``) on this tree's ``syn/`` and the
+``rtl/`` of commit 162c473, which differs from this tree's only in ``sfec_dma_write``
+(the W stream) and in a bound checker, maps to 2,970,667 cells and 1,059 macros in
+642,204 um2. Yosys took 2 hours 6 minutes with a peak of 11.8 GB and timing about
+18 minutes, on an 8-core machine that ran simulations beside it for the first two hours.
 
-- It meets 3.0 ns before placement with +445.8 ps, the same on the mapped netlist and
-  after electrical repair, and no violating endpoint.
-- The worst path is a half-cycle path. It starts at the route queue of the host's
-  descriptor fetch (a client's ready) and runs through the return arbitration of the
-  DMA into the falling-edge read-address registers of the DMA read buffer, as in the
-  reduced top and in ``sfec_dma_read`` alone, with the same slack as in the reduced
-  top. The paths out of the falling-edge registers have +974.9 ps, the least from the
-  read-address registers of the rate recovery's beat buffer groups.
-- The −219.5 ps of an older tree at the read enables of the 90 path-memory tiles of
-  ``sfec_pscl``, and its +108.3 ps after repair in the lightest-row search of
-  ``sfec_polar_build``, are gone. That tree predated the HARQ blocker mask, the
-  planner's four-bit divisions, the search stage of ``sfec_polar_build``, the quartered
-  output buffer of ``sfec_ldctl``, the registered macro inputs of ``sfec_ldcore``, the
-  grouped path memory of ``sfec_pscl`` and the grouped RAMs, and mapped to 2,737,853
-  cells.
+- It misses 3.0 ns with the reset timed. The mapped netlist without ``rst_n`` has
+  +445.8 ps, on the half-cycle path from the route queue of the host's descriptor fetch
+  through the return arbitration of the DMA into the falling-edge read-address
+  registers of the DMA read buffer, as in release 1.0. After the electrical repair,
+  with ``rst_n`` at 1,200 ps, the worst slack is −337.6 ps, with 1,182 violating
+  endpoints and −120,396.5 ps in all. Every violating path starts at ``rst_n``, and
+  even at the port's 900 ps the worst would miss by 37.6 ps.
+- Every violating endpoint is a falling-edge input register of a RAM group, which
+  leaves half a cycle after the reset's input delay. ``rst_n`` reaches them through the
+  valid and ready terms that it gates (Flow of a decode job). The groups are
+  the read buffer of ``sfec_dma_read`` (80 endpoints, read address and enable, worst
+  −337.6 ps through the read arbitration), the coded-beat FIFO of ``sfec_ldenc_wr``
+  (580, write data and enable, −119.7 ps), the LLR store of ``sfec_pfront_fetch`` (2,
+  enable, −110.7 ps) and the read buffer of ``sfec_harq_reader`` (520, write data and
+  enable, −64.5 ps).
+- The repair resized 15 instances and added no buffer. Yosys had already built the
+  reset net as a tree of buffers, 506 loads at the port.
+
+Release 1.0 (commit 8abe525, ``rst_n`` a false path) mapped to 2,885,491 cells and
+1,059 macros in 621,969 um2 and met 3.0 ns with +445.8 ps, in 2 hours 3 minutes of
+Yosys alone on the machine.
 
 The gate-level runs use a reduced top (``Lanes`` 32, ``PsclLanes`` 16,
 ``PsclMaxLog2N`` 8), synthesized by ``make synth SFEC_LANES=32 SFEC_PSCL_LANES=16

@@ -112,7 +112,7 @@ arrival at the unit's flops (design notes, Synthesis and timing).
 
 | Check | Requirement | Result | Run |
 | --- | --- | --- | --- |
-| Synthesis of `sfec_top`, 384 lanes, slow corner, before placement | 3.0 ns | met, +445.8 ps, 2,885,491 cells, 1,059 macros, commit 8abe525 (release 1.0) | `make synth` |
+| Synthesis of `sfec_top`, 384 lanes, slow corner, before placement, the reset timed, this tree's `syn/` on the `rtl/` of commit 162c473 (the W stream as before) | 3.0 ns | missed, −337.6 ps and 1,182 endpoints, every one from `rst_n` into a falling-edge RAM input register; +445.8 ps without `rst_n`; 2,970,667 cells, 1,059 macros. Release 1.0 (commit 8abe525, `rst_n` a false path): met, +445.8 ps | `make synth` |
 | Synthesis of the reduced top | 3.0 ns | met, +445.8 ps, 1,172,498 cells, commit a0e96f6 (release 1.0) | `make synth SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` |
 | Synthesis of `sfec_ldctl`, 384 lanes, with the dispatch's hold and the reset timed, this tree | 3.0 ns | met, +629.1 ps (`rst_n` to an output), 191,493 cells | `make synth SFEC_TOP=sfec_ldctl` |
 | Synthesis of `sfec_ldcore`, 384 lanes, with the write bypass, `rst_n` a false path | 3.0 ns | met, +226.2 ps | `make synth SFEC_TOP=sfec_ldcore` |
@@ -140,7 +140,8 @@ arrival at the unit's flops (design notes, Synthesis and timing).
 ## Known issues
 
 - The orthogonal row pairs of BG1, the rest of release 1.1, are not built, so rows 20 to 45 still issue one circulant a cycle (design review, Review of the orthogonal row pairs).
-- The full-size and reduced-top syntheses, the gate-level runs and the layouts of `sfec_ldctl` and `sfec_ldcore` predate the write bypass and have no complete run on this tree (Sign-off).
+- `make synth` of the full-size top misses 3.0 ns by 337.6 ps with the reset timed, on 1,182 paths from `rst_n` through the valids and readies it gates into the falling-edge input registers of four RAM groups, in `sfec_dma_read`, `sfec_ldenc_wr`, `sfec_pfront_fetch` and `sfec_harq_reader` (design notes, Top-level synthesis).
+- The reduced-top synthesis, the gate-level runs and the layouts of `sfec_ldctl` and `sfec_ldcore` predate the write bypass and have no complete run on this tree (Sign-off).
 - No layout has run under the port minimum delays of this tree, and the layouts of `sfec_dma` predate its W stream, which no longer waits for AW (Sign-off).
 - The reduced top's netlist predates the W stream, so `make gate-test` on it meets AWs that wait for W, which that netlist does not serve, and is not run until the reduced top is synthesized again (Sign-off).
 - A write client must give a beat it is asked for within three cycles (`a_w_data_ready` in `sfec_dma_chk`), a bound read from the clients' logic, not proved (design notes, sfec_dma).
