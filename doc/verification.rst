@@ -65,20 +65,14 @@ Running the tests
 - An earlier run of the release's ``rtl/`` took 75 min 33 s beside the full-size
   synthesis on the other six cores, at 123.2 processor-minutes against the 66.8
   above, because sharing the machine slows the two cores well below their idle speed.
-- The targets' 66.8 processor-minutes alone need more than half an hour on two cores,
-  so CI misses the half-hour aim of the requirements.
-- With the write bypass, ``.ci/run`` on a clean clone of commit cb93381 on two cores
-  (``taskset -c 0,1``) of the idle 8-core machine, empty home folder, 1-minute load
-  average 0.78 at the start, was stopped after 77 minutes with 119 of its 189 targets
-  done in 108.9 processor-minutes. One had failed, ``mutant-M57``, whose proof with
-  Yices ran past the 15-minute limit. That day the machine ran the same targets about
-  1.7 times slower than for the release figure (``formal-dma_read`` 621
-  processor-seconds against 365). After the proof moved to Bitwuzla, ``.ci/run`` on a
-  clean clone of commit 0ab8841 on all eight cores, empty home folder, 1-minute load
-  average 3.69 at the start from the stopped run, took 27 min 40 s, and all 189 targets
-  passed (176.8 processor-minutes, the cores shared by up to 20 processes). Coverage
-  was 95.5% of lines (3,015 of 3,157), 98.5% of branches (2,134 of 2,166) and every
-  cover point. No two-core figure of this tree was measured.
+- The targets' processor time alone (66.8 minutes for the release, 73.8 now) needs more
+  than half an hour on two cores, so CI misses the half-hour aim of the requirements.
+- ``.ci/run`` on a clean clone of commit 2d289a7 on two cores (``taskset -c 0,1``) of
+  the 8-core machine with nothing else running and an empty home folder took 43 min
+  35 s. The 1-minute load average was 1.77 at the start, from a timing run that had
+  just ended. All 197 targets passed, with 73.8 processor-minutes in the targets, and
+  coverage was 95.5% of lines (3,020 of 3,162), 98.6% of branches (2,137 of 2,168) and
+  41 of 41 cover points.
 
 Reference model
 ---------------
