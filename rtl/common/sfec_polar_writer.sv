@@ -151,11 +151,11 @@ module sfec_polar_writer
     end
   end
 
-  assign out_wr.aw_valid = rst_n && (state_q == WRITE_ADDRESS);
+  assign out_wr.aw_valid = state_q == WRITE_ADDRESS;
   assign out_wr.aw_addr = next_addr_q;
   assign out_wr.aw_len = BurstLenWidth'(burst_beats - 1'b1);
   assign out_wr.aw_tag = '0;
-  assign out_wr.w_valid = rst_n && (state_q == WRITE_DATA);
+  assign out_wr.w_valid = state_q == WRITE_DATA;
   assign out_wr.w_data = beat_data;
   assign out_wr.w_last = (burst_beat_q == burst_len_q);
 

@@ -46,9 +46,10 @@ module sfec_polar_writer_chk
   end
 
   // PROPERTIES
-  a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !aw_valid && !w_valid)
-  else $error("polar writer active during reset");
+  // The valids are low from the cycle after a reset cycle, once the state has cleared.
+  a_idle_after_reset :
+  assert property (@(posedge clk) !rst_n |=> !aw_valid && !w_valid)
+  else $error("polar writer active after a reset cycle");
 
   a_one_burst_at_a_time :
   assert property (@(posedge clk) disable iff (!rst_n) aw_valid |-> !in_burst_q)

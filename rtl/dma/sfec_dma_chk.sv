@@ -162,11 +162,15 @@ module sfec_dma_chk
   };
 
   // RESET
+  // The memory port is gated with rst_n, and the client handshakes are not: their valids
+  // are low from the cycle after a reset cycle, once the flops behind them have cleared.
   a_no_valid_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !axi.arvalid && !axi.awvalid
-      && !axi.wvalid && rd_req_ready == '0 && rd_rsp_valid == '0 && wr_aw_ready == '0
-      && wr_w_ready == '0 && wr_b_valid == '0)
+  assert property (@(posedge clk) !rst_n |-> !axi.arvalid && !axi.awvalid && !axi.wvalid)
   else $error("transfer offered during reset");
+
+  a_clients_idle_after_reset :
+  assert property (@(posedge clk) !rst_n |=> rd_rsp_valid == '0 && wr_b_valid == '0)
+  else $error("client response valid after a reset cycle");
 
   a_ready_high :
   assert property (@(posedge clk) rst_n |-> axi.rready && axi.bready)

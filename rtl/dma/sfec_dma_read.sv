@@ -51,8 +51,8 @@ module sfec_dma_read
   typedef logic [PendingWidth-1:0] pending_t;
 
   // RESET GATING
-  // Every ready and valid toward AXI and the clients is forced low while rst_n is low,
-  // including the first reset cycle, before the flops behind them have cleared.
+  // Every ready and valid toward AXI is forced low while rst_n is low, even in the first
+  // reset cycle. Those toward the clients are not, as the flops behind them clear then.
   assign r_ready = rst_n;
 
   // SLOT QUOTAS
@@ -85,7 +85,7 @@ module sfec_dma_read
   client_t                  issue_client;
   slot_t                    issue_slot;
 
-  assign issue_request = req_valid & quota_ok & {NumClients{rst_n && ar_in_ready}};
+  assign issue_request = req_valid & quota_ok & {NumClients{ar_in_ready}};
   assign issue_fire    = issue_grant != '0;
   assign req_ready     = issue_grant;
 
@@ -370,7 +370,7 @@ module sfec_dma_read
         .out_data (out_data)
     );
 
-    assign rsp_valid[c] = queue_valid && rst_n;
+    assign rsp_valid[c] = queue_valid;
     assign {rsp_data[c], rsp_last[c], rsp_error[c]} = out_data;
   end
 

@@ -49,8 +49,8 @@ module sfec_dma_write
   typedef logic [BurstLenWidth-1:0] beat_index_t;
 
   // RESET GATING
-  // Every ready and valid toward AXI and the clients is forced low while rst_n is low,
-  // including the first reset cycle, before the flops behind them have cleared.
+  // Every ready and valid toward AXI is forced low while rst_n is low, even in the first
+  // reset cycle. Those toward the clients are not, as the flops behind them clear then.
   assign axi_b_ready = rst_n;
 
   // AW ARBITRATION
@@ -65,7 +65,7 @@ module sfec_dma_write
   entry_t                   aw_entry;
 
   assign aw_request = aw_valid
-      & {NumClients{rst_n && aw_in_ready && outstanding_q < count_t'(MaxWrites)}};
+      & {NumClients{aw_in_ready && outstanding_q < count_t'(MaxWrites)}};
   assign aw_fire = aw_grant != '0;
   assign aw_ready = aw_grant;
 
@@ -153,11 +153,11 @@ module sfec_dma_write
 
   always_comb begin
     for (int unsigned c = 0; c < NumClients; c++) begin
-      w_ready[c] = rst_n && busy_q && w_in_ready && w_client_q == client_t'(c);
+      w_ready[c] = busy_q && w_in_ready && w_client_q == client_t'(c);
     end
   end
 
-  assign w_fire      = rst_n && busy_q && w_in_ready && w_valid[w_client_q];
+  assign w_fire      = busy_q && w_in_ready && w_valid[w_client_q];
   assign w_last_beat = w_beat_q == w_len_q;
   assign w_in_data   = {w_data[w_client_q], w_strb[w_client_q], w_last_beat};
   assign burst_start = (order_count_q != '0) && (!busy_q || (w_fire && w_last_beat));
@@ -298,7 +298,7 @@ module sfec_dma_write
     end
   end
 
-  assign b_valid = b_valid_out_q & {NumClients{rst_n}};
+  assign b_valid = b_valid_out_q;
 
   always_ff @(posedge clk) begin
     if (retire) begin

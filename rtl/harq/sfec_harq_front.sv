@@ -369,9 +369,9 @@ module sfec_harq_front
   // The start of packet is taken only into an empty plan register
   always_comb begin
     case (state_q)
-      FRONT_STREAM: llr_in.ready = rst_n && !at_sop && (!plan_valid || plan_ready);
+      FRONT_STREAM: llr_in.ready = !at_sop && (!plan_valid || plan_ready);
       FRONT_WAIT: llr_in.ready = 1'b0;
-      FRONT_GO: llr_in.ready = rst_n && !plan_valid;
+      FRONT_GO: llr_in.ready = !plan_valid;
       default: llr_in.ready = 1'b0;
     endcase
   end

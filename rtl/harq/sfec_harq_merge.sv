@@ -260,6 +260,6 @@ module sfec_harq_merge
       .out_data({llr_out.sop, llr_out.eop, llr_out.cmd, llr_out.column, llr_out.group, llr_out.llr})
   );
 
-  assign llr_out.valid = rst_n && out_valid;
+  assign llr_out.valid = out_valid;
 
 endmodule

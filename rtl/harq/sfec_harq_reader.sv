@@ -78,7 +78,7 @@ module sfec_harq_reader
   // channel never waits on this client.
   assign reserved_after = {1'b0, reserved_q} + (CreditWidth + 1)'(burst_len) + 1'b1;
   assign room = (reserved_after <= {1'b0, BufferBeats});
-  assign harq_rd.req_valid = rst_n && burst_valid && room;
+  assign harq_rd.req_valid = burst_valid && room;
   assign harq_rd.req_addr = burst_addr;
   assign harq_rd.req_len = burst_len;
   assign request = harq_rd.req_valid && harq_rd.req_ready;
@@ -117,7 +117,7 @@ module sfec_harq_reader
   // returned data is the first proof that memory has taken the read.
   assign reads_done_valid = harq_rd.rsp_valid && harq_rd.rsp_last && tag_valid && burst_ends_block;
 
-  assign harq_rd.rsp_ready = rst_n;
+  assign harq_rd.rsp_ready = 1'b1;
   assign read_error_valid = harq_rd.rsp_valid && harq_rd.rsp_error && tag_valid;
   assign read_error_job = burst_job;
 

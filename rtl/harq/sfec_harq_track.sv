@@ -438,7 +438,7 @@ module sfec_harq_track
     end
   end
 
-  assign evt.valid = rst_n && evt_valid_q;
+  assign evt.valid = evt_valid_q;
   assign evt.job   = evt_job_q;
   assign evt.code  = evt_code_q;
 

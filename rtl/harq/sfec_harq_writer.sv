@@ -199,7 +199,7 @@ module sfec_harq_writer
   // A burst is not presented while a dropped burst waits ahead of it in the taken queue,
   // because the DMA opens the W channel on AW and its beats would then wait behind the
   // dropped ones.
-  assign harq_wr.aw_valid = rst_n && burst_startable && !drop && (dropped_q == '0) &&
+  assign harq_wr.aw_valid = burst_startable && !drop && (dropped_q == '0) &&
       (outstanding_q != OutstandingWidth'(MaxWriteBursts));
   assign harq_wr.aw_addr = burst_addr;
   assign harq_wr.aw_len = burst_len;
@@ -275,7 +275,7 @@ module sfec_harq_writer
   );
 
   assign head_last = (beat_index_q == queue_head.len);
-  assign harq_wr.w_valid = rst_n && queue_valid && !queue_head.drop && buffer_valid;
+  assign harq_wr.w_valid = queue_valid && !queue_head.drop && buffer_valid;
   assign harq_wr.w_data = buffer_data;
   assign harq_wr.w_strb = '1;
   assign harq_wr.w_last = head_last;

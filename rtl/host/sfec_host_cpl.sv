@@ -83,7 +83,7 @@ module sfec_host_cpl
   end
 
   assign grant = round_robin(want, last_grant_q);
-  assign take  = rst_n && !out_full_q && (want != '0);
+  assign take  = !out_full_q && (want != '0);
 
   always_comb begin
     for (int unsigned ring = 0; ring < NumRings; ring++) begin

@@ -112,8 +112,8 @@ module sfec_ldctl_dispatch
   pack_e new_pack;
 
   assign starts = llr_valid && llr_sop && !loading;
-  // Nothing is taken while the bank states are in reset.
-  assign llr_ready = rst_n && (loading || (llr_sop && (compatible || any_free)));
+  // A loading bank takes every beat, and a block's first beat needs a bank that fits it.
+  assign llr_ready = loading || (llr_sop && (compatible || any_free));
   assign accept = llr_valid && llr_ready;
   assign new_pack = pack_of(llr_cmd.z, Lanes);
 

@@ -310,7 +310,7 @@ module sfec_ldctl_out
   end
 
   // BEAT REGISTER
-  assign hd_valid   = rst_n && beat_valid;
+  assign hd_valid   = beat_valid;
   assign stream_end = beat_valid && hd_ready && hd_eop;
 
   always_ff @(posedge clk) begin

@@ -53,7 +53,7 @@ module sfec_ldenc_load
   logic     busy_q;
   logic     take;
 
-  assign cmd_ready = rst_n && !busy_q && bank_free;
+  assign cmd_ready = !busy_q && bank_free;
   assign take = cmd_valid && cmd_ready;
 
   // BLOCK SIZES
@@ -257,7 +257,7 @@ module sfec_ldenc_load
   // Padding past the last column is taken and dropped
   assign word_take = busy_q && !words_done_q && word_valid &&
       (columns_done || (fill_after <= FillWidth'(NumLanes)));
-  assign word_ready = rst_n && word_take;
+  assign word_ready = word_take;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -367,6 +367,6 @@ module sfec_ldenc_out
     end
   end
 
-  assign beat_valid = rst_n && beat_valid_q;
+  assign beat_valid = beat_valid_q;
 
 endmodule

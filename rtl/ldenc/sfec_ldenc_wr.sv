@@ -61,7 +61,7 @@ module sfec_ldenc_wr
   retire_t                                closed_retire;
 
   assign take = beat_valid && beat_ready;
-  assign beat_ready = rst_n && buffer_ready && queue_ready && retire_ready;
+  assign beat_ready = buffer_ready && queue_ready && retire_ready;
   assign burst_close = take && (beat_job_last || (closed.len == LenWidth'(MaxBurstBeats - 1)) ||
       (beat_addr[PageBeatsLog2-1:0] == '1));
 
@@ -140,13 +140,13 @@ module sfec_ldenc_wr
   logic                beat_move;
   logic                burst_end;
 
-  assign coded_wr.aw_valid = rst_n && head_valid && !head.drop && !aw_done_q;
+  assign coded_wr.aw_valid = head_valid && !head.drop && !aw_done_q;
   assign coded_wr.aw_addr = head.addr;
   assign coded_wr.aw_len = head.len;
   assign coded_wr.aw_tag = '0;
 
   assign data_phase = head_valid && (head.drop || aw_done_q);
-  assign coded_wr.w_valid = rst_n && data_phase && !head.drop && stored_valid;
+  assign coded_wr.w_valid = data_phase && !head.drop && stored_valid;
   assign coded_wr.w_data = stored[DataWidth-1:0];
   assign coded_wr.w_strb = stored[DataWidth+:StrbWidth];
   assign coded_wr.w_last = (beat_q == head.len);
@@ -246,6 +246,6 @@ module sfec_ldenc_wr
     end
   end
 
-  assign done_valid = rst_n && done_valid_q;
+  assign done_valid = done_valid_q;
 
 endmodule

@@ -47,7 +47,7 @@ module sfec_penc
   // DESCRIPTOR
   logic                    accept;
 
-  assign desc.ready = rst_n && (state_q == ENC_IDLE);
+  assign desc.ready = state_q == ENC_IDLE;
   assign accept = desc.valid && desc.ready;
   assign fields = polar_enc_desc_t'(desc.desc);
 
@@ -216,6 +216,6 @@ module sfec_penc
     end
   end
 
-  assign cpl.valid = rst_n && (state_q == ENC_COMPLETE);
+  assign cpl.valid = state_q == ENC_COMPLETE;
 
 endmodule

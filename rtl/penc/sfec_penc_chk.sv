@@ -20,9 +20,11 @@ module sfec_penc_chk
 );
 
   // RESET
-  a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !desc_ready && !cpl_valid && !aw_valid && !w_valid)
-  else $error("a polar encoder port is active during reset");
+  // Only the block's ports are gated with rst_n, so a unit's valids are low from the
+  // cycle after a reset cycle, once the flops behind them have cleared.
+  a_idle_after_reset :
+  assert property (@(posedge clk) !rst_n |=> !cpl_valid && !aw_valid && !w_valid)
+  else $error("a polar encoder output is valid after a reset cycle");
 
   // COMPLETIONS
   sfec_chk_completion #(

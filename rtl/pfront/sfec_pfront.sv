@@ -58,7 +58,7 @@ module sfec_pfront
   addr_t                              out_addr_q;
 
   assign fields = polar_dec_desc_t'(desc.desc);
-  assign desc.ready = rst_n && (state_q == PLAN_IDLE);
+  assign desc.ready = state_q == PLAN_IDLE;
   assign accept = desc.valid && desc.ready;
 
   always_ff @(posedge clk) begin

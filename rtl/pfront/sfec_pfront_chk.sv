@@ -13,7 +13,6 @@ module sfec_pfront_chk
     input logic                                               cpl_ready,
     input cpl_record_t                                        cpl_record,
     input logic                                               req_valid,
-    input logic                                               rsp_ready,
     input logic                                               in_valid,
     input logic                                               in_ready,
     input polar_cw_t                                          in_cw,
@@ -50,10 +49,11 @@ module sfec_pfront_chk
   );
 
   // RESET
-  a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !desc_ready && !cpl_valid && !req_valid
-      && !rsp_ready && !in_valid)
-  else $error("a polar front end port is active during reset");
+  // Only the block's ports are gated with rst_n, so a unit's valids are low from the
+  // cycle after a reset cycle, once the flops behind them have cleared.
+  a_idle_after_reset :
+  assert property (@(posedge clk) !rst_n |=> !cpl_valid && !req_valid && !in_valid)
+  else $error("a polar front end output is valid after a reset cycle");
 
   // COMPLETIONS
   sfec_chk_completion #(
@@ -124,7 +124,6 @@ bind sfec_pfront sfec_pfront_chk u_pfront_chk (
     .cpl_ready        (cpl.ready),
     .cpl_record       (cpl.record),
     .req_valid        (llr_rd.req_valid),
-    .rsp_ready        (llr_rd.rsp_ready),
     .in_valid         (pol.in_valid),
     .in_ready         (pol.in_ready),
     .in_cw            (pol.in_cw),

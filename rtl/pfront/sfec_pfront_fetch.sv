@@ -83,7 +83,7 @@ module sfec_pfront_fetch
     end
   end
 
-  assign llr_rd.req_valid = rst_n && request_valid_q;
+  assign llr_rd.req_valid = request_valid_q;
   assign llr_rd.req_addr  = request_addr_q;
   assign llr_rd.req_len   = request_len_q;
 
@@ -92,7 +92,7 @@ module sfec_pfront_fetch
   logic        response;
   store_word_t response_word;
 
-  assign llr_rd.rsp_ready = rst_n;
+  assign llr_rd.rsp_ready = 1'b1;
   assign response = llr_rd.rsp_valid && llr_rd.rsp_ready;
 
   always_comb begin

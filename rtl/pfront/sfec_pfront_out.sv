@@ -242,6 +242,6 @@ module sfec_pfront_out
     end
   end
 
-  assign cpl.valid = rst_n && (state_q == OUT_COMPLETE);
+  assign cpl.valid = state_q == OUT_COMPLETE;
 
 endmodule

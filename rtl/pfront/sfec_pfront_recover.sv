@@ -443,7 +443,7 @@ module sfec_pfront_recover
     end
   end
 
-  assign in_valid = rst_n && out_valid_q;
+  assign in_valid = out_valid_q;
   assign in_cw    = cw_q;
   assign in_last  = (out_row_q == last_row);
 

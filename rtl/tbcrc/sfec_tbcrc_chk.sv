@@ -67,10 +67,11 @@ module sfec_tbcrc_chk
   );
 
   // RESET
-  a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !desc_ready && !hd0_ready && !hd1_ready &&
-      !cb_valid && !cpl_valid && !aw_valid && !w_valid)
-  else $error("a port is active during reset");
+  // Only the block's ports are gated with rst_n, so a unit's valids are low from the
+  // cycle after a reset cycle, once the flops behind them have cleared.
+  a_idle_after_reset :
+  assert property (@(posedge clk) !rst_n |=> !cb_valid && !cpl_valid && !aw_valid && !w_valid)
+  else $error("an output is valid after a reset cycle");
 
   // COMPLETION ORDER
   // Every accepted descriptor completes once, in the order it arrived.

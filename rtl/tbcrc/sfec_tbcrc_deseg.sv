@@ -55,7 +55,7 @@ module sfec_tbcrc_deseg
   assign sel_valid = source_q ? hd1.valid : hd0.valid;
   assign sel_eop = source_q ? hd1.eop : hd0.eop;
   assign sel_data = source_q ? hd1.data : hd0.data;
-  assign ready = rst_n && (state_q == DESEG_DATA) && room;
+  assign ready = state_q == DESEG_DATA && room;
   assign hd0.ready = ready && !source_q;
   assign hd1.ready = ready && source_q;
   assign take = ready && sel_valid;

@@ -29,7 +29,7 @@ module sfec_tbcrc_emit
   assign e_block = (index_q <= plan_q.last_short) ? plan_q.e_short : plan_q.e_long;
   assign failed = job_error[plan_q.job];
   assign load = active_q && (!cmd_valid_q || cb.ready);
-  assign plan_ready = rst_n && !active_q;
+  assign plan_ready = !active_q;
 
   // BLOCK WALK
   always_ff @(posedge clk) begin
@@ -103,7 +103,7 @@ module sfec_tbcrc_emit
     end
   end
 
-  assign cb.valid = rst_n && cmd_valid_q;
+  assign cb.valid = cmd_valid_q;
   assign cb.cmd = cmd_q;
 
   // JOB SENT

@@ -185,7 +185,7 @@ module sfec_tbcrc_enc
   logic       [QueueCountWidth-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign alloc_ready = rst_n && queue_ready;
+  assign alloc_ready = queue_ready;
 
   always_comb begin
     push = 1'b0;
@@ -227,7 +227,7 @@ module sfec_tbcrc_enc
   assign head_done = head_valid && ((head.kind != JOB_RUN) || enc.done_valid);
   assign load = head_done && (!cpl_valid_q || cpl.ready);
   assign pop = load;
-  assign enc.done_ready = rst_n && load && (head.kind == JOB_RUN);
+  assign enc.done_ready = load && (head.kind == JOB_RUN);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -259,7 +259,7 @@ module sfec_tbcrc_enc
     end
   end
 
-  assign cpl.valid  = rst_n && cpl_valid_q;
+  assign cpl.valid  = cpl_valid_q;
   assign cpl.record = record_q;
 
 endmodule

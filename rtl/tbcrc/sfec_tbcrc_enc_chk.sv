@@ -55,10 +55,12 @@ module sfec_tbcrc_enc_chk
   );
 
   // RESET
-  a_quiet_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !desc_ready && !cpl_valid && !req_valid &&
-      !cmd_valid && !word_valid && !done_ready)
-  else $error("an encode-side port is active during reset");
+  // Only the block's ports are gated with rst_n, so a unit's valids are low from the
+  // cycle after a reset cycle, once the flops behind them have cleared.
+  a_idle_after_reset :
+  assert property (@(posedge clk) !rst_n |=> !cpl_valid && !req_valid && !cmd_valid &&
+      !word_valid)
+  else $error("an encode-side output is valid after a reset cycle");
 
   // READ CREDITS
   // A burst is asked for only when the beat buffer has room for all of it.

@@ -49,7 +49,7 @@ module sfec_tbcrc_enc_read
   assign end_offset = (PayloadBytesWidth + 1)'(job_addr[BeatBytesLog2-1:0]) +
       (PayloadBytesWidth + 1)'(job_bytes) - 1'b1;
   assign job_beats = BeatCountWidth'(end_offset >> BeatBytesLog2) + 1'b1;
-  assign job_ready = rst_n && split_ready && queue_ready;
+  assign job_ready = split_ready && queue_ready;
 
   sfec_burst_split u_split (
       .clk      (clk),
@@ -74,7 +74,7 @@ module sfec_tbcrc_enc_read
   logic                   beat_pop;
 
   assign reserved_after = (CreditWidth + 1)'(reserved_q) + (CreditWidth + 1)'(burst_len) + 1'b1;
-  assign payload_rd.req_valid = rst_n && burst_valid &&
+  assign payload_rd.req_valid = burst_valid &&
       (reserved_after <= (CreditWidth + 1)'(BufferBeats));
   assign payload_rd.req_addr = burst_addr;
   assign payload_rd.req_len = burst_len;
@@ -100,7 +100,7 @@ module sfec_tbcrc_enc_read
   logic  [$clog2(BufferBeats+4)-1:0] buffer_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign payload_rd.rsp_ready = rst_n;
+  assign payload_rd.rsp_ready = 1'b1;
 
   sfec_ram_fifo #(
       .Width(DataWidth + 1),
@@ -253,6 +253,6 @@ module sfec_tbcrc_enc_read
     end
   end
 
-  assign word_valid = rst_n && out_valid_q;
+  assign word_valid = out_valid_q;
 
 endmodule

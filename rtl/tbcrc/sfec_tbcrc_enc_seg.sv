@@ -84,7 +84,7 @@ module sfec_tbcrc_enc_seg
   assign segmented = (job_q.num_cb != OneBlock);
   assign block_bytes = segmented ? BlockBytesWidth'((job_q.k_prime - CbCrcBits) >> 3) :
       BlockBytesWidth'(job_q.k_prime >> 3);
-  assign job_ready = rst_n && (state_q == SEG_IDLE);
+  assign job_ready = state_q == SEG_IDLE;
 
   // CHUNK
   // The chunk is a payload word, the TB CRC or what is left of a word split between blocks.
@@ -129,7 +129,7 @@ module sfec_tbcrc_enc_seg
       (!chunk_valid_q || (step && take_all));
   assign load_tail = (state_q != SEG_IDLE) && payload_done_q && !tail_done_q &&
       (!chunk_valid_q || (step && take_all));
-  assign in_ready = rst_n && load_word;
+  assign in_ready = load_word;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -248,7 +248,7 @@ module sfec_tbcrc_enc_seg
     end
   end
 
-  assign out_valid = rst_n && out_valid_q;
+  assign out_valid = out_valid_q;
 
   // BLOCK COMMAND
   logic cmd_valid_q;
@@ -280,7 +280,7 @@ module sfec_tbcrc_enc_seg
     end
   end
 
-  assign cmd_valid = rst_n && cmd_valid_q;
+  assign cmd_valid = cmd_valid_q;
 
   // SEQUENCE
   logic block_done;

@@ -185,7 +185,7 @@ module sfec_tbcrc_plan
   logic handoff;
 
   assign fields = ldpc_dec_desc_t'(desc.desc);
-  assign desc.ready = rst_n && (state_q == PLAN_IDLE) && alloc_ready;
+  assign desc.ready = (state_q == PLAN_IDLE) && alloc_ready;
   assign accept = desc.valid && desc.ready;
 
   assign alloc_valid = accept;

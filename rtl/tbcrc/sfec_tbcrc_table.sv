@@ -72,7 +72,7 @@ module sfec_tbcrc_table
   logic                                           retire;
 
   // ALLOCATION
-  assign alloc_ready = rst_n && (count_q != CountWidth'(NumJobs));
+  assign alloc_ready = count_q != CountWidth'(NumJobs);
   assign alloc_job   = tail_q;
 
   always_ff @(posedge clk) begin
@@ -290,7 +290,7 @@ module sfec_tbcrc_table
     end
   end
 
-  assign cpl.valid = rst_n && cpl_valid_q;
+  assign cpl.valid = cpl_valid_q;
   assign cpl.record = record_q;
   assign retire = cpl.valid && cpl.ready;
 

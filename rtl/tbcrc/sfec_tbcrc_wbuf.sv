@@ -197,7 +197,7 @@ module sfec_tbcrc_wbuf
     end
   end
 
-  assign payload_wr.aw_valid = rst_n && aw_valid_q;
+  assign payload_wr.aw_valid = aw_valid_q;
   assign payload_wr.aw_addr = aw_q.addr;
   assign payload_wr.aw_len = aw_q.len;
   assign payload_wr.aw_tag = dma_tag_t'(aw_q.job);
@@ -302,7 +302,7 @@ module sfec_tbcrc_wbuf
       .count    (output_count)
   );
 
-  assign payload_wr.w_valid = rst_n && output_valid;
+  assign payload_wr.w_valid = output_valid;
   assign payload_wr.w_data = output_head.data;
   assign payload_wr.w_strb = output_head.strb;
   assign payload_wr.w_last = output_head.last;
