@@ -105,9 +105,13 @@ passes every stage and the job's remaining writes are dropped, so a bank shared 
 other jobs always fills and decodes.
 
 ``rst_n`` resets every control register. RAM contents are never relied on, so the
-RAMs have no reset. The readies of the register port and the valids and readies of
-the memory port are gated with ``rst_n``, which keeps them low in the first reset
-cycle as well.
+RAMs have no reset. The readies and responses of the register port and the valids and
+readies of the memory port are gated with ``rst_n``, which keeps them low in the first
+reset cycle as well. The handshakes between units are not gated. In the first reset
+cycle they may still fire on the state from before it, but every control register
+behind them clears at the end of that cycle, and a RAM entry written then is written
+again before it is read. Gated, they would put ``rst_n`` in front of the falling-edge
+input registers of the RAM groups, which leave half a cycle after its input delay.
 
 sfec_host
 ---------

@@ -747,7 +747,8 @@ order) of ``sfec_chk_ring_order``.
        and never past ``DESC_CONS``, the interrupt following its condition, one-beat
        completion writes inside their ring
    * - ``sfec_dma_chk``
-     - nothing offered in reset, ``RREADY`` and ``BREADY`` high, legal AR and AW, R
+     - nothing offered on the memory port in reset, client response valids low from
+       the cycle after a reset cycle, ``RREADY`` and ``BREADY`` high, legal AR and AW, R
        beats and RLAST matching an outstanding AR of the ID, W bursts matched to AWs
        in order with WLAST in place whether W leads or not, B only for a burst whose
        AW and last W beat are both in, at most 32 reads and 32 writes outstanding,
@@ -756,7 +757,8 @@ order) of ``sfec_chk_ring_order``.
        arbiter, no write client passed over without bound or left asked for a beat
        past its bound, HARQ reads never overlapping an unacknowledged HARQ write
    * - ``sfec_tbcrc_chk``
-     - ports quiet in reset, every descriptor completed once and in order,
+     - output valids low from the cycle after a reset cycle, every descriptor
+       completed once and in order,
        FETCH_ERROR exactly for failed fetches, commands of a TB from block 0 in order,
        events and commands only for jobs in the table, hard-decision framing, no
        payload write for a job already in error, 4 KB, W framing, no empty strobes,
@@ -787,7 +789,8 @@ order) of ``sfec_chk_ring_order``.
        four cycles before it, at the age the read names, every write preceded by a read
        of its column, no load into the bank being decoded, engine controls known
    * - ``sfec_ldenc_chk``
-     - ports quiet in reset, the loader, parity stage and serializer never on one
+     - output valids low from the cycle after a reset cycle, the loader, parity stage
+       and serializer never on one
        codeword bank, a linear buffer written only while empty and read only while
        full, no write still held ahead of a linear buffer once the output stage has
        it, room for every B response, one job end per open job

@@ -103,7 +103,7 @@ module sfec_host_chk
 
   a_ports_idle_in_reset :
   assert property (@(posedge clk) !rst_n |=> !req_valid && !aw_valid && !w_valid
-      && (desc_valid == '0) && (cpl_ready == '0) && !axil_bvalid && !axil_rvalid)
+      && (desc_valid == '0) && !axil_bvalid && !axil_rvalid)
   else $error("host port active in reset");
 
   // REGISTER PORT HANDSHAKES

@@ -668,8 +668,6 @@ void check_reset_outputs() {
     CHECK(!top->fetch_req_valid && !top->cpl_aw_valid && !top->cpl_w_valid,
           "memory client valid in reset");
     CHECK(top->desc_valid == 0, "descriptor valid in reset");
-    CHECK(top->cpl_ready == 0, "completion ready in reset");
-    CHECK(!top->fetch_rsp_ready, "fetch response ready in reset");
     CHECK(!top->s_axil_bvalid && !top->s_axil_rvalid, "register response in reset");
   }
 }
