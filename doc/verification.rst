@@ -336,7 +336,8 @@ one target per test, each with its own seed.
   Every test has a cycle limit, and a test that reaches it fails.
 - ``AxiLite`` is the register master, with random gaps on its valids and random
   ready on its responses. It can also stream writes, presenting the next address and
-  data as soon as both of the last write are taken, with BREADY high.
+  data as soon as both of the last write are taken, with BREADY high. It fails the
+  test on any of its readies or responses high in a reset cycle, the first included.
 - ``AxiMemory`` serves the memory port from a sparse memory. Bytes never written read
   as a fixed function of their address, so the design and the model see the same
   values. Each burst gets a random latency, R beats of different IDs interleave, B
@@ -358,6 +359,9 @@ one target per test, each with its own seed.
   A hold keeps back the B responses of writes to a chosen range until a release
   condition of the test turns true. Later writes of the same ID wait behind it, as
   AXI orders B responses per ID.
+  The memory is reset by the block's own ``rst_n``, synchronously, so in the first
+  cycle of a reset it still offers the R beats and B responses that were due, and it
+  drops every outstanding burst at the edge that ends that cycle.
 - Runs on other seeds than the test targets' can replace the timing of a test from the
   command line. The options are ``+mem_read_latency=MIN,MAX`` and
   ``+mem_write_latency=MIN,MAX`` in cycles, ``+mem_ready=P`` for ARREADY, AWREADY and
@@ -370,8 +374,8 @@ one target per test, each with its own seed.
   responses) are not meant to run with them. ``+trace`` prints every AR, AW and B of the
   memory port and every completion, and for each decode job the bytes where the memory
   differs from the model's writes.
-- ``AxiMonitor`` checks the memory port: VALID low in reset, RREADY and BREADY high
-  outside it, payload stable while stalled, legal bursts (INCR, 64-byte beats, at
+- ``AxiMonitor`` checks the memory port: VALID low in every reset cycle, no R beat
+  or B response taken in reset, RREADY and BREADY high outside it, payload stable while stalled, legal bursts (INCR, 64-byte beats, at
   most 16 beats, no 4 KB crossing, 40-bit addresses, IDs of this build), W bursts
   paired with AWs in AW order whether they come before or after them, with WLAST on
   the AW's last beat and never past 16 beats, and B only for an outstanding write whose
@@ -1491,6 +1495,19 @@ Test targets
        the jobs posted again after each
    * - ``test-top-reset-first-access``
      - a register read or write presented in the first cycle after reset is served
+   * - ``test-top-reset-one-cycle``
+     - twelve resets of exactly one cycle, on the case of ``dr1-all-rings`` with
+       every job posted again as soon as it completes, so that decodes with HARQ
+       combining, LDPC encodes, polar decodes and polar encodes are all in flight.
+       Each reset lands in a cycle with memory reads and writes outstanding, in turn
+       with an R beat offered, a W beat held by the design or a B response offered,
+       and in six rounds with a register read or write response held over it. The log
+       names what was on the bus and which jobs were in flight. After each reset irq
+       is low, a read or write presented in the reset cycle or in the first cycle after
+       it is served, the registers read their reset values and the lost jobs are
+       posted again. Every job must complete at least once, exact against the model.
+       A port that takes or starts a transfer in a reset cycle fails the test through
+       the checks of ``AxiLite`` and ``AxiMonitor``.
    * - ``test-top-mix-1``, ``test-top-mix-2``, ``test-top-mix-3``
      - 40 random decode jobs each, mixed with rings 1 to 3, hostile memory, random
        doorbell batches, ``mix-2`` without interrupts

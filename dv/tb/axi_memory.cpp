@@ -14,11 +14,36 @@ static void get_beat(const VlWide<16>& bus, uint8_t* bytes) {
     for (int b = 0; b < 4; b++) bytes[4 * w + b] = uint8_t(bus[w] >> (8 * b));
 }
 
-size_t AxiMemory::outstanding() const {
-  size_t count = aw_pending_.size() + w_bursts_.size() + !w_current_.beats.empty();
+size_t AxiMemory::outstanding_reads() const {
+  size_t count = 0;
   for (auto& [id, queue] : read_queues_) count += queue.size();
+  return count;
+}
+
+// A burst being taken belongs to the oldest AW awaiting data, if there is one
+size_t AxiMemory::outstanding_writes() const {
+  size_t count = aw_pending_.size() + w_bursts_.size() + (aw_pending_.empty() && !w_current_.beats.empty());
   for (auto& [id, queue] : write_queues_) count += queue.size();
   return count;
+}
+
+bool AxiMemory::read_due() const {
+  for (auto& [id, queue] : read_queues_)
+    if (!queue.empty() && queue.front().ready_cycle <= sim_.cycle) return true;
+  return false;
+}
+
+bool AxiMemory::response_due() const {
+  for (auto& [id, queue] : write_queues_) {
+    if (queue.empty() || queue.front().ready_cycle > sim_.cycle) continue;
+    const WriteBurst& burst = queue.front();
+    bool held = false;
+    for (auto& hold : b_holds)
+      held = held || (!hold.released && (hold.id < 0 || hold.id == burst.id) &&
+                      hold.range.overlaps(burst.address, burst.address + 64ull * burst.beats));
+    if (!held) return true;
+  }
+  return false;
 }
 
 std::string AxiMemory::write_state() const {
@@ -36,7 +61,29 @@ std::string AxiMemory::write_state() const {
   return text;
 }
 
-void AxiMemory::reset() {
+std::string AxiMemory::in_flight() const {
+  std::map<int, size_t> reads, writes;
+  for (auto& [id, queue] : read_queues_)
+    if (!queue.empty()) reads[id] = queue.size();
+  for (auto& [id, queue] : write_queues_)
+    if (!queue.empty()) writes[id] += queue.size();
+  for (auto& burst : aw_pending_) writes[burst.id]++;
+  auto list = [](const char* what, const std::map<int, size_t>& counts) {
+    std::string text = std::string(what) + " (";
+    for (auto [id, count] : counts)
+      text += (text.back() == '(' ? "ID " : ", ID ") + std::to_string(id) + ": " + std::to_string(count);
+    return text + ")";
+  };
+  std::string text = list("reads", reads) + ", " + list("writes", writes);
+  size_t ahead = w_bursts_.size() + (aw_pending_.empty() && !w_current_.beats.empty());
+  if (ahead) text += " and " + std::to_string(ahead) + " W burst" + (ahead > 1 ? "s" : "") + " ahead of its AW";
+  return text;
+}
+
+// The memory is reset by the block's own synchronous rst_n, so in the first reset cycle it
+// still offers the R beats and B responses that were due, and its state clears at the edge
+// that ends that cycle.
+void AxiMemory::clear() {
   read_queues_.clear();
   write_queues_.clear();
   aw_pending_.clear();
@@ -241,7 +288,10 @@ void AxiMemory::drive() {
 // HANDSHAKES
 void AxiMemory::sample() {
   auto* top = sim_.top.get();
-  if (sim_.in_reset) return;
+  if (sim_.in_reset) {
+    clear();
+    return;
+  }
 
   if (top->m_axi_arvalid && arready_) {
     ReadBurst burst;

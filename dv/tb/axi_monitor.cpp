@@ -157,10 +157,15 @@ void AxiMonitor::check_harq_write_ahead(const Range& range, const Owners& writer
 
 void AxiMonitor::sample() {
   auto* top = sim_.top.get();
+  // The memory still offers R beats and B responses in the first reset cycle
   if (sim_.in_reset) {
-    if (!sim_.reset_settled()) return;
     if (top->m_axi_arvalid || top->m_axi_awvalid || top->m_axi_wvalid)
-      sim_.fail("memory port VALID asserted while rst_n is low");
+      sim_.fail("memory port VALID asserted while rst_n is low (ARVALID %d, AWVALID %d, WVALID %d)",
+                int(top->m_axi_arvalid), int(top->m_axi_awvalid), int(top->m_axi_wvalid));
+    if (top->m_axi_rvalid && top->m_axi_rready)
+      sim_.fail("R beat of ID %d taken while rst_n is low", int(top->m_axi_rid));
+    if (top->m_axi_bvalid && top->m_axi_bready)
+      sim_.fail("B response of ID %d taken while rst_n is low", int(top->m_axi_bid));
     return;
   }
   if (!top->m_axi_rready || !top->m_axi_bready) sim_.fail("RREADY or BREADY low outside reset");

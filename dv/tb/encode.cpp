@@ -378,12 +378,7 @@ void test_encode_reset(Env& env) {
                  round,
                  (unsigned long long)env.sim.cycle, env.axi.outstanding());
 
-    env.sim.apply_reset(int(env.sim.uniform(1, 10)));
-    env.regs.no_gaps_once = true;
-    env.regs.start_read(SFEC_ID);
-    env.sim.wait_until([&] { return !env.regs.busy(); }, 100, "the first access after reset");
-    if (env.regs.last_rdata != SFEC_ID_VALUE || env.regs.last_rresp != 0)
-      env.sim.fail("first read after reset returned 0x%08x, response %d", env.regs.last_rdata, env.regs.last_rresp);
+    reset_and_access(env, int(env.sim.uniform(1, 10)), false, false);
     for (int r = 0; r < 4; r++)
       for (uint32_t offset : {SFEC_RING_DESC_CONS, SFEC_RING_CPL_PROD, SFEC_RING_STATUS})
         if (env.regs.read(SFEC_RING_BASE(r) + offset) != 0)

@@ -197,6 +197,7 @@ void allow_ids(Env& env, std::initializer_list<int> read_ids, std::initializer_l
 std::vector<Job*> all_jobs(Env& env);
 Job& repost_copy(Env& env, const Job& job);
 std::vector<Job*> repost_after_reset(Env& env, const std::vector<Job*>& list);
+void reset_and_access(Env& env, int cycles, bool write, bool held);
 void add_error(Env& env, bool write, int id, Range range, int owner, int skip = 0, uint8_t resp = 2);
 void require_hit(Env& env);
 void run_with_error(Env& env, Job& victim, bool write, int id, Range range, int skip, uint8_t resp);

@@ -80,6 +80,33 @@ std::vector<Job*> repost_after_reset(Env& env, const std::vector<Job*>& list) {
   return next;
 }
 
+// RESETS
+// A reset followed by one register access, a read of ID or a write of IRQ_ENABLE. The
+// access is presented in the first cycle after rst_n rises, or when held from the first
+// reset cycle on, and must be served normally. irq must be low once the reset has ended.
+void reset_and_access(Env& env, int cycles, bool write, bool held) {
+  auto present = [&env, write] {
+    env.regs.no_gaps_once = true;
+    if (write)
+      env.regs.start_write(SFEC_IRQ_ENABLE, 0x5, 0xF);
+    else
+      env.regs.start_read(SFEC_ID);
+  };
+  env.sim.apply_reset(cycles, held ? std::function<void()>(present) : std::function<void()>());
+  if (env.sim.top->irq) env.sim.fail("irq is 0x%x in the first cycle after reset", unsigned(env.sim.top->irq));
+  if (held)
+    env.regs.no_gaps_once = true;
+  else
+    present();
+  env.sim.wait_until([&] { return !env.regs.busy(); }, 100,
+                     write ? "the first write after reset" : "the first access after reset");
+  if (!write && (env.regs.last_rdata != SFEC_ID_VALUE || env.regs.last_rresp != 0))
+    env.sim.fail("first read after reset returned 0x%08x, response %d", env.regs.last_rdata, env.regs.last_rresp);
+  if (write && (env.regs.last_bresp != 0 || env.regs.read(SFEC_IRQ_ENABLE) != 0x5))
+    env.sim.fail("first write after reset was not served (response %d, IRQ_ENABLE 0x%x)", env.regs.last_bresp,
+                 env.regs.last_rdata);
+}
+
 std::array<uint8_t, 64> desc_bytes(const std::array<uint32_t, 16>& words) {
   std::array<uint8_t, 64> raw;
   for (int w = 0; w < 16; w++)

@@ -231,10 +231,12 @@ void AxiLite::drive() {
 void AxiLite::sample() {
   auto* top = sim_.top.get();
   if (sim_.in_reset) {
-    if (!sim_.reset_settled()) return;
     if (top->s_axil_awready || top->s_axil_wready || top->s_axil_arready)
-      sim_.fail("AXI4-Lite ready asserted while rst_n is low");
-    if (top->s_axil_bvalid || top->s_axil_rvalid) sim_.fail("AXI4-Lite response valid while rst_n is low");
+      sim_.fail("AXI4-Lite ready asserted while rst_n is low (AWREADY %d, WREADY %d, ARREADY %d)",
+                int(top->s_axil_awready), int(top->s_axil_wready), int(top->s_axil_arready));
+    if (top->s_axil_bvalid || top->s_axil_rvalid)
+      sim_.fail("AXI4-Lite response valid while rst_n is low (BVALID %d, RVALID %d)", int(top->s_axil_bvalid),
+                int(top->s_axil_rvalid));
     return;
   }
   if (arvalid_ && top->s_axil_arready) {

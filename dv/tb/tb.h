@@ -51,8 +51,6 @@ class Sim {
   bool in_reset = true;
   uint64_t reset_end = 0;
   uint64_t reset_start = 0;
-  // Synchronous reset: the cycle rst_n falls still shows the state from before it.
-  bool reset_settled() const { return in_reset && cycle > reset_start; }
   std::string test_name;
 
  private:
@@ -268,7 +266,6 @@ class AxiMemory : public Agent {
   AxiMemory(Sim& sim, Memory& memory) : sim_(sim), mem_(memory) {}
   void drive() override;
   void sample() override;
-  void reset() override;
 
   MemoryConfig config;
   std::function<void(MemoryConfig&)> pin;  // settings from the command line, over the test's
@@ -290,8 +287,13 @@ class AxiMemory : public Agent {
   uint64_t read_beats = 0;
   uint64_t write_beats = 0;
   WriteOrderCounts order;
-  size_t outstanding() const;
+  size_t outstanding() const { return outstanding_reads() + outstanding_writes(); }
+  size_t outstanding_reads() const;   // bursts taken on AR whose last R beat is not taken
+  size_t outstanding_writes() const;  // bursts begun on AW or W whose B response is not taken
+  bool read_due() const;              // an R beat may be offered in this cycle
+  bool response_due() const;          // a B response that no hold keeps back may be offered
   std::string write_state() const;  // the write channels, for a test that stalls
+  std::string in_flight() const;    // bursts outstanding by direction and ID
 
  private:
   uint8_t inject(bool write, int id, uint64_t address, int beats);
@@ -301,6 +303,7 @@ class AxiMemory : public Agent {
   bool b_held(const WriteBurst& burst);
   bool own_w_started() const;
   bool aw_may_go() const;
+  void clear();
 
   Sim& sim_;
   Memory& mem_;

@@ -500,21 +500,8 @@ void test_reset_first_access(Env& env) {
   env.boot();
   for (int round = 0; round < 4; round++) {
     // A request held through reset must wait for it and then be served at once.
-    env.sim.apply_reset(int(env.sim.uniform(1, 6)), [&] {
-      if (round & 1) env.regs.start_read(SFEC_ID);
-    });
-    env.regs.no_gaps_once = true;
-    if (!(round & 1)) env.regs.start_read(SFEC_ID);
-    env.sim.wait_until([&] { return !env.regs.busy(); }, 100, "the first access after reset");
-    if (env.regs.last_rdata != SFEC_ID_VALUE || env.regs.last_rresp != 0)
-      env.sim.fail("first read after reset returned 0x%08x, response %d", env.regs.last_rdata, env.regs.last_rresp);
-    env.sim.apply_reset(int(env.sim.uniform(1, 6)));
-    env.regs.no_gaps_once = true;
-    env.regs.start_write(SFEC_IRQ_ENABLE, 0x5, 0xF);
-    env.sim.wait_until([&] { return !env.regs.busy(); }, 100, "the first write after reset");
-    if (env.regs.last_bresp != 0 || env.regs.read(SFEC_IRQ_ENABLE) != 0x5)
-      env.sim.fail("first write after reset was not served (response %d, IRQ_ENABLE 0x%x)", env.regs.last_bresp,
-                   env.regs.last_rdata);
+    reset_and_access(env, int(env.sim.uniform(1, 6)), false, round & 1);
+    reset_and_access(env, int(env.sim.uniform(1, 6)), true, false);
   }
   env.setup_rings(4);
   env.load_case(env.case_dir);
@@ -539,6 +526,207 @@ void test_reset_mid(Env& env) {
     list = repost_after_reset(env, list);
   }
   env.run_jobs(list, env.sim.watchdog);
+  env.finish();
+}
+
+// ONE-CYCLE RESETS
+// What the ports showed at the last clock edge, and at the edge of the last reset cycle
+struct PortState {
+  bool arvalid = false, arready = false, awvalid = false, awready = false, wvalid = false, wready = false;
+  bool rvalid = false, bvalid = false;
+  unsigned arid = 0, awid = 0, rid = 0, bid = 0;
+  bool lite_rvalid = false, lite_bvalid = false;
+};
+
+class PortWatch : public Agent {
+ public:
+  explicit PortWatch(Sim& sim) : sim_(sim) {}
+  void drive() override {}
+  void sample() override {
+    auto* top = sim_.top.get();
+    last.arvalid = top->m_axi_arvalid;
+    last.arready = top->m_axi_arready;
+    last.awvalid = top->m_axi_awvalid;
+    last.awready = top->m_axi_awready;
+    last.wvalid = top->m_axi_wvalid;
+    last.wready = top->m_axi_wready;
+    last.rvalid = top->m_axi_rvalid;
+    last.bvalid = top->m_axi_bvalid;
+    last.arid = top->m_axi_arid;
+    last.awid = top->m_axi_awid;
+    last.rid = top->m_axi_rid;
+    last.bid = top->m_axi_bid;
+    last.lite_rvalid = top->s_axil_rvalid;
+    last.lite_bvalid = top->s_axil_bvalid;
+    if (sim_.in_reset) in_reset = last;
+  }
+
+  PortState last;
+  PortState in_reset;
+
+ private:
+  Sim& sim_;
+};
+
+enum class Landing { r_beat, w_beat, b_response };
+enum class LiteHold { none, read_response, write_response };
+
+// Resets of exactly one cycle while all four rings have jobs in flight. Each lands in a cycle
+// in which memory reads and writes are outstanding and, by round, an R beat is offered, a W
+// beat is held or a B response is offered, some rounds with a register response held over
+// it. In the reset cycle the memory offers an R beat and a B response whenever one is due.
+// After each reset the register port serves an access at once, the registers read their
+// reset values and the jobs in flight are posted again.
+void test_reset_one_cycle(Env& env) {
+  Sim& sim = env.sim;
+  start_case(env, 4, kEncodeJobs | kPolarJobs);
+  PortWatch watch(sim);
+  sim.add(&watch);
+
+  // Each job of the case is posted again once its last copy has completed
+  const std::vector<Job*> originals = all_jobs(env);
+  std::vector<Job*> live = originals;
+  std::map<const Job*, size_t> lineage;
+  for (size_t i = 0; i < originals.size(); i++) lineage[originals[i]] = i;
+  std::vector<uint32_t> checked(originals.size(), 0), copies(originals.size(), 0);
+  env.on_complete = [&](Job& job) { checked[lineage.at(&job)]++; };
+  auto replace = [&](size_t i, Job& copy) {
+    copy.name = originals[i]->name + "_" + std::to_string(++copies[i]);
+    lineage[&copy] = i;
+    live[i] = &copy;
+  };
+  auto load = [&] {
+    for (size_t i = 0; i < live.size(); i++)
+      if (live[i]->done) replace(i, repost_copy(env, *originals[i]));
+    for (Job* job : live)
+      if (!job->posted && env.rings[job->ring]->room()) env.post(*job);
+    for (auto& ring : env.rings) ring->doorbell();
+  };
+
+  // A ring works while a job of it has been fetched and its completion record is not issued
+  auto working = [&](int ring) {
+    for (Job* job : live)
+      if (job->ring == ring && job->posted && !job->done && job->fetch_cycle && !job->record_cycle) return true;
+    return false;
+  };
+  auto all_working = [&] {
+    for (int r = 0; r < 4; r++)
+      if (!working(r)) return false;
+    return true;
+  };
+
+  static const char* const kLandings[] = {"an R beat offered", "a W beat held", "a B response offered"};
+  static const char* const kHolds[] = {"no register response due", "a register read response held",
+                                       "a register write response held"};
+  const int kRounds = 12;
+  const double ready = env.regs.ready_probability;
+  for (int round = 0; round < kRounds; round++) {
+    Landing landing = Landing(round % 3);
+    LiteHold hold = LiteHold(round / 3 % 3);
+    bool write_access = round % 4 >= 2, held_access = round % 2;
+
+    auto moment = [&] {
+      if (hold == LiteHold::read_response && !watch.last.lite_rvalid) return false;
+      if (hold == LiteHold::write_response && !watch.last.lite_bvalid) return false;
+      if (!env.axi.outstanding_reads() || !env.axi.outstanding_writes() || !all_working()) return false;
+      if (landing == Landing::r_beat) return env.axi.read_due();
+      if (landing == Landing::w_beat) return watch.last.wvalid && !watch.last.wready;
+      return env.axi.response_due();
+    };
+
+    // Traffic on every ring, then the register response to hold, then the moment
+    bool found = false;
+    for (int attempt = 0; attempt < 40 && !found; attempt++) {
+      uint64_t loaded = sim.cycle + sim.uniform(200, 12000), limit = loaded + 100000;
+      while (sim.cycle < loaded || !all_working()) {
+        if (sim.cycle > limit) sim.fail("round %d: the four rings were never at work together", round);
+        load();
+        env.service_all();
+      }
+      if (hold != LiteHold::none) {
+        env.regs.ready_probability = 0.0;
+        if (hold == LiteHold::read_response)
+          env.regs.start_read(SFEC_CYCLE_COUNT);
+        else
+          env.regs.start_write(SFEC_IRQ_ENABLE, env.use_irq ? 0xF : 0, 0xF);
+      }
+      uint64_t until = sim.cycle + 2000;
+      while (!(found = moment()) && sim.cycle < until) sim.step();
+      if (!found) {
+        env.regs.ready_probability = ready;
+        sim.wait_until([&] { return !env.regs.busy(); }, 2000, "the held register access");
+      }
+    }
+    if (!found)
+      sim.fail("round %d: no cycle with %s and jobs at work on all four rings was found", round, kLandings[int(landing)]);
+
+    // The moment
+    PortState before = watch.last;
+    std::string outstanding = env.axi.in_flight();
+    uint64_t at = sim.cycle;
+    std::string running;
+    for (int r = 0; r < 4; r++) {
+      std::string names;
+      for (Job* job : live)
+        if (job->ring == r && job->posted && !job->done) names += (names.empty() ? "" : " ") + job->name;
+      running += (r ? ", ring " : " ring ") + std::to_string(r) + " (" + names + ")";
+    }
+    MemoryConfig timing = env.axi.config;
+    env.axi.config.rvalid = env.axi.config.bvalid = 1.0;
+    env.regs.ready_probability = ready;
+    reset_and_access(env, 1, write_access, held_access);
+    env.axi.config = timing;
+
+    // What the reset cycle held
+    const PortState& seen = watch.in_reset;
+    bool reached = landing == Landing::r_beat   ? seen.rvalid
+                   : landing == Landing::w_beat ? before.wvalid && !before.wready
+                                                : seen.bvalid;
+    if (!reached)
+      sim.fail("round %d: the reset cycle at %llu did not have %s", round, (unsigned long long)at, kLandings[int(landing)]);
+    std::string bus;
+    auto add = [&bus](bool present, const std::string& what) {
+      if (present) bus += (bus.empty() ? "" : ", ") + what;
+    };
+    add(seen.rvalid, "R beat of ID " + std::to_string(seen.rid) + " offered");
+    add(seen.bvalid, "B response of ID " + std::to_string(seen.bid) + " offered");
+    add(before.wvalid && !before.wready, "W beat held");
+    add(before.arvalid && !before.arready, "AR of ID " + std::to_string(before.arid) + " held");
+    add(before.awvalid && !before.awready, "AW of ID " + std::to_string(before.awid) + " held");
+    sim.note("round %d: one-cycle reset at cycle %llu for %s; %s outstanding; in the reset cycle %s; %s, register %s "
+             "%s; jobs in flight on%s",
+             round, (unsigned long long)at, kLandings[int(landing)], outstanding.c_str(), bus.c_str(),
+             kHolds[int(hold)], write_access ? "write" : "read",
+             held_access ? "held through the reset" : "in the first cycle after it", running.c_str());
+
+    if (write_access) env.regs.write(SFEC_IRQ_ENABLE, 0);
+    check_reset_values(env);
+    env.harq = sfec::HarqState();
+    std::vector<bool> carried;
+    for (Job* job : live) carried.push_back(!job->done);
+    std::vector<Job*> next = repost_after_reset(env, live);
+    size_t k = 0;
+    for (size_t i = 0; i < live.size(); i++) {
+      if (!carried[i]) continue;
+      if (next[k] != live[i]) replace(i, *next[k]);
+      k++;
+    }
+  }
+
+  // Every job of the case completes once more, and each must have been checked at least once
+  std::vector<Job*> rest;
+  for (Job* job : live)
+    if (!job->done) rest.push_back(job);
+  env.run_jobs(rest, sim.watchdog);
+  size_t abandoned = 0, completed = 0;
+  for (auto& job : env.jobs) {
+    abandoned += job->posted && job->done && !job->done_cycle;
+    completed += job->done_cycle != 0;
+  }
+  for (size_t i = 0; i < originals.size(); i++)
+    if (!checked[i]) sim.fail("job %s never completed after the resets", originals[i]->name.c_str());
+  sim.note("%d one-cycle resets, %zu completions checked against the model, %zu jobs abandoned by a reset", kRounds,
+           completed, abandoned);
   env.finish();
 }
 
@@ -868,6 +1056,7 @@ const std::vector<TestEntry> kTests = {
     {"reset-alone", test_reset_alone, 400000},
     {"reset-mid", test_reset_mid, 1500000},
     {"reset-first-access", test_reset_first_access, 400000},
+    {"reset-one-cycle", test_reset_one_cycle, 3000000},
     {"mix-1", [](Env& env) { test_mix(env, true); }, 3000000},
     {"mix-2", [](Env& env) { test_mix(env, false); }, 3000000},
     {"mix-3", [](Env& env) { test_mix(env, true); }, 3000000},

@@ -44,6 +44,10 @@ TOPTB_LIST += cycles-46:162
 # Every AW of the memory port waiting for W, on each ring
 TOPTB_LIST += aw-waits-w:165
 
+# Resets of one cycle in traffic on all four rings, on the case of dr1-all-rings
+TOPTB_LIST += reset-one-cycle:166
+TOPTB_CASE_reset-one-cycle := dr1-all-rings
+
 # Packed groups closing full, on an incompatible block and after the hold on an idle engine,
 # read from the group probe
 TOPTB_LIST += dispatch-hold-z96:163 dispatch-hold-z192:164
@@ -58,6 +62,7 @@ toptb_span_count = $(if $(TOPTB_SPANS_$(1)),count=$$($(PYTHON) rtl/ldctl/gen_ord
 toptb_span_model = $(if $(TOPTB_SPANS_$(1)),"+span_model=$(TOPTB_SPANS_$(1)) $$count")
 
 TOPTB_NAMES   := $(foreach t,$(TOPTB_LIST),$(firstword $(subst :, ,$(t))))
+toptb_case     = $(or $(TOPTB_CASE_$(1)),$(1))
 TOPTB_TARGETS := $(addprefix test-top-,$(TOPTB_NAMES))
 toptb_seed     = $(lastword $(subst :, ,$(filter $(1):%,$(TOPTB_LIST))))
 
@@ -82,8 +87,8 @@ endif
 .PHONY: $(TOPTB_TARGETS) throughput
 $(TOPTB_TARGETS): test-top-%: $(TOPTB_BIN)
 	@mkdir -p $(TOPTB_DIR)/$*
-	@case=dv/tests/cases/$*.case; out=$(TOPTB_DIR)/$*; gen=dv/tests/ldpc_image.py; \
-	case $* in pdec-*) gen=dv/tests/polar_image.py;; enc-*|penc-*|dr1-all-*|doorbell-storm|gate|aw-waits-w) gen=dv/tests/encode_image.py;; esac; \
+	@case=dv/tests/cases/$(call toptb_case,$*).case; out=$(TOPTB_DIR)/$*; gen=dv/tests/ldpc_image.py; \
+	case $(call toptb_case,$*) in pdec-*) gen=dv/tests/polar_image.py;; enc-*|penc-*|dr1-all-*|doorbell-storm|gate|aw-waits-w) gen=dv/tests/encode_image.py;; esac; \
 	if [ -f $$case ] && ! { [ $$out/manifest.txt -nt $$case ] && [ $$out/manifest.txt -nt $$gen ] && \
 	  [ $$out/manifest.txt -nt dv/tests/ldpc_image.py ]; }; then \
 	  $(PYTHON) $$gen $$case $$out || exit 1; fi
