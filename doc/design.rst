@@ -1441,24 +1441,24 @@ Synthesis and timing. The worst slack is taken after the electrical repair of
      - +540 ps
      - ``make synth SFEC_TOP=sfec_ldrr``
    * - ``sfec_harq``
-     - 115,311
-     - 37,570
-     - +329 ps
+     - 114,844
+     - 37,529
+     - +182.6 ps (``rst_n`` to a falling-edge enable)
      - ``make synth SFEC_TOP=sfec_harq``
    * - ``sfec_host``
-     - 22,189
-     - 4,077
-     - +822.6 ps
+     - 22,268
+     - 3,906
+     - +678.0 ps (``rst_n``)
      - ``make synth SFEC_TOP=sfec_host``
    * - ``sfec_tbcrc``, with the payload store in RAM groups
-     - 82,183
+     - 81,684
      - 13,422
-     - +953.5 ps (the planner's divider)
+     - +203.5 ps (``rst_n`` to a falling-edge enable)
      - ``make synth SFEC_TOP=sfec_tbcrc``
    * - encode side of ``sfec_tbcrc`` (``sfec_tbcrc_enc``)
-     - 27,448
-     - 4,740
-     - +975 ps
+     - 27,597
+     - 4,765
+     - +971.5 ps
      - ``make synth SFEC_TOP=sfec_tbcrc_enc``
    * - ``sfec_dma``, earlier tree, before the read buffer in groups
      - 57,075
@@ -1466,19 +1466,19 @@ Synthesis and timing. The worst slack is taken after the electrical repair of
      - +633 ps after sizing
      - ``make synth SFEC_TOP=sfec_dma``
    * - read engine of ``sfec_dma`` (``sfec_dma_read``)
-     - 41,040
-     - 15,112
-     - +114.6 ps
+     - 41,110
+     - 14,931
+     - +68.4 ps (``rst_n`` to a falling-edge enable)
      - ``make synth SFEC_TOP=sfec_dma_read``
    * - write engine of ``sfec_dma`` (``sfec_dma_write``), W ahead of AW
-     - 17,222
-     - 2,175
-     - +524.9 ps (``rst_n`` to an output)
+     - 17,330
+     - 2,191
+     - +682.0 ps
      - ``make synth SFEC_TOP=sfec_dma_write``
    * - ``sfec_ldctl``, 384 lanes, with the write bypass and the dispatch's hold
-     - 191,493
-     - 25,437
-     - +629.1 ps (``rst_n`` to an output)
+     - 192,213
+     - 25,490
+     - +780.7 ps
      - ``make synth SFEC_TOP=sfec_ldctl``
    * - ``sfec_ldcore``, 384 lanes, with the write bypass
      - 689,491
@@ -1486,20 +1486,19 @@ Synthesis and timing. The worst slack is taken after the electrical repair of
      - +226.2 ps
      - ``make synth SFEC_TOP=sfec_ldcore``
    * - ``sfec_ldenc``, with the linear buffers and the beat FIFO in RAM groups
-     - 122,967
-     - 23,431
-     - +613.6 ps (the half cycle from the output stage into a linear buffer's read
-       address)
+     - 123,398
+     - 23,488
+     - +116.1 ps (``rst_n`` to a falling-edge enable)
      - ``make synth SFEC_TOP=sfec_ldenc``
    * - ``sfec_pfront``, with the polar LLR store in a RAM group
-     - 133,547
-     - 28,447
-     - +268.6 ps (the half cycle from the LLR read response to the store's enable)
+     - 134,757
+     - 28,424
+     - +209.8 ps (the half cycle from the LLR read response to the store's enable)
      - ``make synth SFEC_TOP=sfec_pfront``
    * - ``sfec_penc``
-     - 84,913
-     - 9,922
-     - +760 ps
+     - 85,453
+     - 9,950
+     - +789.5 ps
      - ``make synth SFEC_TOP=sfec_penc``
    * - ``sfec_ldcore``, 32 lanes
      - 46,521
@@ -1522,13 +1521,23 @@ Synthesis and timing. The worst slack is taken after the electrical repair of
      - +738 ps
      - ``make synth SFEC_TOP=sfec_pscl SFEC_PSCL_LANES=8 SFEC_PSCL_LOG2N=7``
 
-- For ``sfec_harq`` and ``sfec_ldctl`` the worst path runs from or to a port and is
-  measured against the 0.9 ns port budget. In ``sfec_harq`` it runs from the read
-  data valid into the falling-edge registers of the read buffer, so it has half a
-  cycle less the port budget. Inside the top it starts at the DMA's client register.
-  The worst paths between registers have +976 ps (into the same registers) and
-  +1,275 ps. In ``sfec_ldrr`` the worst path runs from the accumulation's S0 into the
-  falling-edge registers of the store.
+- The rows for ``sfec_harq``, ``sfec_host``, ``sfec_tbcrc``, ``sfec_tbcrc_enc``,
+  ``sfec_dma_read``, ``sfec_dma_write``, ``sfec_ldctl``, ``sfec_ldenc``, ``sfec_pfront``
+  and ``sfec_penc`` are of the current tree, with ``rst_n`` timed at 1,200 ps
+  (Synthesis and timing). Each run took 12 minutes or less with ``SFEC_CORES=1``. In
+  ``sfec_harq``, ``sfec_tbcrc``, ``sfec_dma_read`` and ``sfec_ldenc`` the worst path
+  runs from ``rst_n`` through the repaired reset net into the synchronous reset of a
+  RAM group's falling-edge enable register, which leaves half a cycle after the
+  reset's input delay. On the mapped netlist without the reset their worst slacks are
+  +329.0, +990.0, +75.9 and +626.6 ps. The rows for ``sfec_ldrr``, ``sfec_ldcore`` and
+  ``sfec_pscl`` ran with ``rst_n`` a false path, on RTL that the current tree has not
+  changed.
+- In ``sfec_harq`` the mapped netlist's worst path runs from the read data valid into
+  the falling-edge registers of the read buffer, so it has half a cycle less the port
+  budget. Inside the top it starts at the DMA's client register. In ``sfec_ldctl`` it
+  runs from the ready of a hard-decision output into the output stage's accumulator,
+  and in ``sfec_ldrr`` from the accumulation's S0 into the falling-edge registers of
+  the store.
 - The HARQ beat buffers and the accumulation store were synthesized alone before and
   after they were built of RAM groups, with ``make synth SFEC_TOP=<module>`` on the
   tree before the change and on the current tree (table below). A path from an input
@@ -1544,38 +1553,24 @@ Synthesis and timing. The worst slack is taken after the electrical repair of
   175,224 um2 and +177.8 ps on the same port path, and ``sfec_ldctl`` 190,449 cells
   and +802 ps. The scheduler's worst path between registers ended at the bypass
   shift of the read command, with +1,752.1 ps.
-- ``sfec_ldctl`` with the dispatch's hold and ``sfec_dma_write`` are the rows above
-  whose runs time ``rst_n`` (Synthesis and timing). In ``sfec_dma_write`` the reset
-  reaches the client AW readies, and without it the worst path, from a client's AW
-  valid, has +810.4 ps on the mapped netlist. In ``sfec_ldctl`` the worst path runs
-  from ``rst_n`` through four buffers of the repaired reset net and the gate of an
-  engine's output valid, with +629.1 ps. Without the reset the worst is the ``llr_in``
-  ready output, with +741.5 ps, and between registers the order generator's queue
-  count, with +1,820.3 ps. The run took about 7 minutes in all.
 - The output buffer of ``sfec_ldctl`` is built from flops (eight arrays of 96 x 22),
   which adds about 100,000 cells and 11,000 um2 to the unit.
 - The three ``sfec_pscl`` builds have their worst path at an output port, from the
   output stage. Their runs took 1 hour 3 minutes at 3.2 GB (default, two cores beside
   the full-size top), 20 minutes at 1.3 GB and 12 minutes at 1.0 GB, and they hold for
   the current tree.
-- In ``sfec_dma_read`` the worst path runs from a client's ready input through the
-  return arbitration into the falling-edge read-enable and read-address registers of
-  the slot buffer, half a cycle less the port budget. Paths out of those registers have
-  +1,259.8 ps. Before the buffer was built of groups the engine gave +660.8 ps with
-  39,481 cells.
-- In ``sfec_ldenc`` the worst path runs from the stream position of the output stage
-  into the falling-edge read-address registers of a linear buffer. The write inputs of
-  the linear buffers have +1,220.2 ps from the write register, those of the beat FIFO
-  +905.6 ps, and the paths out of the falling-edge registers +1,259.8 ps. The
-  serializer's write enables reach the write register 1,362.6 ps after the clock edge,
-  too late for the half cycle. The tree before the groups gave 120,422 cells and
-  +858.9 ps, at the ``word_ready`` output.
-- The ``sfec_tbcrc_enc`` and ``sfec_pfront`` figures are from RTL that differs from
-  the current tree only in bound checkers and in size checks that the shipped build
-  removes at elaboration. The ``sfec_host``, ``sfec_tbcrc``, ``sfec_penc``,
-  ``sfec_harq``, ``sfec_ldrr``, ``sfec_ldenc`` and ``sfec_dma_read`` figures hold for
-  the current tree. The worst path of ``sfec_host`` is the ready of its completion
-  inputs, against the port budget.
+- In ``sfec_dma_read`` the mapped netlist's worst path runs from a client's response
+  ready input through the return arbitration into the falling-edge read-address
+  registers of the slot buffer, half a cycle less the port budget. Inside the top
+  every client holds that ready high. Before the buffer was built of groups the engine
+  gave +660.8 ps with 39,481 cells.
+- In ``sfec_ldenc`` the mapped netlist's worst path runs from the stream position of
+  the output stage into the falling-edge read-address registers of a linear buffer.
+  The tree before the groups gave 120,422 cells and +858.9 ps, at the ``word_ready``
+  output.
+- The worst path of ``sfec_host`` runs from ``rst_n`` into a fetch limit register,
+  and on the mapped netlist from the fetch response valid into the descriptor queue's
+  register file.
 
 .. list-table::
    :header-rows: 1
