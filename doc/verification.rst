@@ -375,9 +375,10 @@ one target per test, each with its own seed.
   memory port and every completion, and for each decode job the bytes where the memory
   differs from the model's writes.
 - ``AxiMonitor`` checks the memory port: VALID low in every reset cycle, no R beat
-  or B response taken in reset, RREADY and BREADY high outside it, payload stable while stalled, legal bursts (INCR, 64-byte beats, at
-  most 16 beats, no 4 KB crossing, 40-bit addresses, IDs of this build), W bursts
-  paired with AWs in AW order whether they come before or after them, with WLAST on
+  or B response taken in reset, RREADY and BREADY high outside it, payload stable
+  while stalled, legal bursts (INCR, 64-byte beats, at most 16 beats, no 4 KB
+  crossing, 40-bit addresses, IDs of this build), W bursts paired with AWs in AW
+  order whether they come before or after them, with WLAST on
   the AW's last beat and never past 16 beats, and B only for an outstanding write whose
   WLAST beat has been taken. It fails any HARQ read whose job's region overlaps the
   region of a HARQ write still awaiting its B response, or a read that lies in no
