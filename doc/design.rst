@@ -1617,29 +1617,25 @@ under five minutes.
 Top-level synthesis
 ~~~~~~~~~~~~~~~~~~~
 
-The full-size ``sfec_top`` (384 lanes, ``make synth``) on this tree's ``syn/`` and the
-``rtl/`` of commit 162c473, which differs from this tree's only in ``sfec_dma_write``
-(the W stream) and in a bound checker, maps to 2,970,667 cells and 1,059 macros in
-642,204 um2. Yosys took 2 hours 6 minutes with a peak of 11.8 GB and timing about
-18 minutes, on an 8-core machine that ran simulations beside it for the first two hours.
+The full-size ``sfec_top`` (384 lanes, ``make synth``) maps to 2,926,258 cells and
+1,059 macros in 631,213 um2. Yosys took 1 hour 51 minutes at a peak of 11.9 GB and
+timing 25 minutes at 13.4 GB, with a CI run and a reduced-top synthesis beside them.
 
-- It misses 3.0 ns with the reset timed. The mapped netlist without ``rst_n`` has
-  +445.8 ps, on the half-cycle path from the route queue of the host's descriptor fetch
-  through the return arbitration of the DMA into the falling-edge read-address
-  registers of the DMA read buffer, as in release 1.0. After the electrical repair,
-  with ``rst_n`` at 1,200 ps, the worst slack is −337.6 ps, with 1,182 violating
-  endpoints and −120,396.5 ps in all. Every violating path starts at ``rst_n``, and
-  even at the port's 900 ps the worst would miss by 37.6 ps.
-- Every violating endpoint is a falling-edge input register of a RAM group, which
-  leaves half a cycle after the reset's input delay. ``rst_n`` reaches them through the
-  valid and ready terms that it gates (Flow of a decode job). The groups are
-  the read buffer of ``sfec_dma_read`` (80 endpoints, read address and enable, worst
-  −337.6 ps through the read arbitration), the coded-beat FIFO of ``sfec_ldenc_wr``
-  (580, write data and enable, −119.7 ps), the LLR store of ``sfec_pfront_fetch`` (2,
-  enable, −110.7 ps) and the read buffer of ``sfec_harq_reader`` (520, write data and
-  enable, −64.5 ps).
-- The repair resized 15 instances and added no buffer. Yosys had already built the
-  reset net as a tree of buffers, 506 loads at the port.
+- It meets 3.0 ns with the reset timed: +76.3 ps after the electrical repair, with no
+  violating endpoint. The worst path runs from ``rst_n`` at 1,200 ps through two gates
+  of the reset net into the synchronous reset of a falling-edge read-enable register
+  of the DMA read buffer.
+- The mapped netlist without ``rst_n`` has +488.5 ps, on the half-cycle path from the
+  route queue of the host's descriptor fetch through the return arbitration of the DMA
+  into the falling-edge read-address registers of the DMA read buffer.
+- The repair resized 16 instances and added no buffer. Yosys builds the reset net as a
+  tree of buffers, 535 loads at the port.
+- The tree before the port-only reset gating (Flow of a decode job) missed 3.0 ns by
+  337.6 ps on 1,182 endpoints, with ``rst_n`` gated into the client handshakes of the
+  DMA and the encoder's coded-beat path. Every violating path ran from ``rst_n`` into a
+  falling-edge input register of a RAM group: the DMA read buffer, the coded-beat FIFO
+  of ``sfec_ldenc_wr``, the LLR store of ``sfec_pfront_fetch`` and the buffer of
+  ``sfec_harq_reader``. Its mapped netlist had +445.8 ps and 2,970,667 cells.
 
 Release 1.0 (commit 8abe525, ``rst_n`` a false path) mapped to 2,885,491 cells and
 1,059 macros in 621,969 um2 and met 3.0 ns with +445.8 ps, in 2 hours 3 minutes of
@@ -1647,16 +1643,12 @@ Yosys alone on the machine.
 
 The gate-level runs use a reduced top (``Lanes`` 32, ``PsclLanes`` 16,
 ``PsclMaxLog2N`` 8), synthesized by ``make synth SFEC_LANES=32 SFEC_PSCL_LANES=16
-SFEC_PSCL_LOG2N=8``. On commit a0e96f6, whose ``rtl/`` is that of the release tree,
-it maps to 1,172,498 cells and 318 macros in 235,741 um2, in 47 minutes at a peak of
-5.5 GB beside a CI run and testbench builds. Its worst slack is +445.8 ps on the
-mapped netlist and after electrical repair, with no violating endpoint, on the
-half-cycle path from the route queue of the host's descriptor fetch into the
-falling-edge read-address registers of the DMA read buffer. The paths out of the
-falling-edge registers have +974.9 ps, the least from the read-address registers of
-the rate recovery's beat buffer groups. Both gate-level runs read this netlist
-and pass (verification notes, Gate-level tests). An earlier tree mapped to 1,167,141 cells
-with +473.2 ps.
+SFEC_PSCL_LOG2N=8``. It maps to 1,181,301 cells and 318 macros in 236,851 um2, in 55
+minutes (Yosys 47 minutes at a peak of 5.4 GB) beside layouts and testbench builds. It
+meets 3.0 ns with +76.3 ps on the same reset path as the full-size top and has
++488.5 ps on the mapped netlist, on the same path from the host's route queue. Both
+gate-level runs read this netlist (verification notes, Gate-level tests). Release 1.0
+(commit a0e96f6) mapped to 1,172,498 cells with +445.8 ps.
 
 Flow settings
 ~~~~~~~~~~~~~
