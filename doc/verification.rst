@@ -1861,18 +1861,12 @@ compiles them. ``GATE_JOBS`` sets the compile jobs and ``GATE_OPT`` (``-O0``) th
 C++ optimization, because the test runs about 2,000 cycles. Icarus needs about 11 kB
 of memory per cell.
 
-Both runs read the reduced top of commit a0e96f6, whose ``rtl/`` is that of the
-release tree, synthesized with ``make synth SFEC_LANES=32 SFEC_PSCL_LANES=16
-SFEC_PSCL_LOG2N=8`` to 1,172,498 cells and 318 macros (design notes, Top-level
-synthesis). On the earlier tree's netlist of 1,167,141 cells, with 70 kept modules of
-5,000 cells or more, the first pass of ``gate-test`` took under 5 minutes at 11.0 GB,
-the blocks and the top 45 minutes at up to 2.2 GB, and the compile 23 minutes with two
-jobs, beside two layouts. On this netlist the whole run took 25 minutes 28 seconds at a
-peak of 11.6 GB with ``GATE_JOBS=4``, beside a CI run. The
-netlist's longest module names, those of the RAM groups of the rate-recovery store,
-have 153 characters. Verilator hashes such a name and then looks for a file of the
-hashed name, so ``gate-test`` cuts every name of 96 characters or more to 60 and a
-hash of its own before it splits the netlist.
+Both runs read the reduced top of this tree, synthesized with ``make synth
+SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8`` to 1,181,301 cells and 318 macros
+(design notes, Top-level synthesis). The netlist's longest module names, those of the
+RAM groups of the rate-recovery store, have 153 characters. Verilator hashes such a
+name and then looks for a file of the hashed name, so ``gate-test`` cuts every name of
+96 characters or more to 60 and a hash of its own before it splits the netlist.
 
 .. list-table::
    :header-rows: 1
@@ -1881,23 +1875,23 @@ hash of its own before it splits the netlist.
      - Result
    * - ``make test-top-reduced``, and ``make gate-rtl SFEC_LANES=32
        SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8`` on the same build
-     - passes, the seven jobs complete in 2,190 cycles. The Z = 72 decode and the
+     - passes, the seven jobs complete in 2,191 cycles. The Z = 72 decode and the
        N = 512 polar decode complete with INVALID_PARAM as the model gives, and the job
        with large all-information nodes matches the model at 16 lanes (OK, metric 1).
        Told the shipped sizes, the harness fails on the N = 512 job's completion
    * - ``make test-top-gate`` (384 lanes, N up to 1,024)
-     - passes, the seven jobs complete in 2,425 cycles
+     - passes, the seven jobs complete in 2,534 cycles
    * - ``make gate-reset SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8`` on the
        reduced netlist
      - passes, every control output known in the 16 reset cycles and after them, the
-       ID register read back after 86 cycles, 3 minutes 24 seconds at a peak of 12.1 GB
+       ID register read back after 86 cycles, 4 minutes 51 seconds at a peak of 12.2 GB
    * - ``make gate-test SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8`` on the
        reduced netlist
-     - passes, the seven jobs complete in 2,190 cycles as on the RTL, with the same
-       statuses, and every record, payload and coded bit equals the model's. 25 minutes
-       28 seconds in all at a peak of 11.6 GB
+     - passes, the seven jobs complete in 2,191 cycles as on the RTL, with the same
+       statuses, and every record, payload and coded bit equals the model's. 40 minutes
+       37 seconds in all at a peak of 11.7 GB with ``GATE_JOBS=4``, beside two layouts
 
-The full-size top has no gate-level run. At 11 kB a cell its 2,885,491 cells would
+The full-size top has no gate-level run. At 11 kB a cell its 2,926,258 cells would
 need about 32 GB in Icarus, more than the 24 GiB of the machines here.
 
 What is not verified
