@@ -1666,6 +1666,15 @@ units not yet laid out it fails on their missing reports.
   detailed routing then took about 1 ps from four flop-to-flop paths of ``sfec_host``
   that the repair had left at zero. Two pieces lost up to 7.4 ps of that margin at BC
   and take 10 ps (Layouts).
+- The hold repair of clock-tree synthesis and global routing may add buffers up to 60%
+  of the instances (``syn/hold_buffers.tcl``), against the resizer's default of 20%. A
+  piece's inputs change at the clock's arrival with no clock-to-output time, so every
+  short path from an input port and every feedthrough to an output port needs hold
+  buffers. Under the present port budgets the rest of ``sfec_penc``, the dispatch of
+  ``sfec_ldctl`` and the writer of ``sfec_harq`` without its buffer stopped at the
+  default limit after 1,079 to 1,314 hold buffers. The limit only stops the repair, so
+  a layout that stays below 20% should not change with it. That is read from the
+  option, not shown by running a piece both ways.
 - ``SFEC_CORES`` sets the flow's thread count. Detailed routing of ``sfec_host``
   peaked at 9.7 GB with 4 threads, as with 8, and the router's memory follows the die
   rather than the thread count (Layout status).
