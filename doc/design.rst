@@ -1672,7 +1672,7 @@ units not yet laid out it fails on their missing reports.
   short path from an input port and every feedthrough to an output port needs hold
   buffers. Under the present port budgets the rest of ``sfec_penc``, the dispatch of
   ``sfec_ldctl`` and the writer of ``sfec_harq`` without its buffer stopped at the
-  default limit after 1,079 to 1,314 hold buffers. The limit only stops the repair, so
+  default limit after 1,066 to 1,314 hold buffers. The limit only stops the repair, so
   a layout that stays below 20% should not change with it. That is read from the
   option, not shown by running a piece both ways.
 - ``SFEC_CORES`` sets the flow's thread count. Detailed routing of ``sfec_host``
@@ -2255,16 +2255,15 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - 29 min, 2.1 GB
      - none
 
-The clean layouts ran from ``syn/config.mk`` of the current tree and from
-``syn/constraint.sdc`` as it was before the port minimum delays counted from the clock
-tree (500 ps at inputs and 20 ps at outputs, from the clock port), so none of them holds
-for the present port budgets. Their RTL is that of the current tree with three
-differences. Two leave the logic unchanged: the DMA arbiter inside ``sfec_dma_write``
-has since been rewritten to the same grant function, checked over every request
-pattern, and the FIFO wrapper inside ``sfec_tbcrc_enc`` has gained parameters whose
-defaults build the same FIFO. The third is the W stream of ``sfec_dma_write``, which
-now counts bursts from their acceptance rather than from their AW handshake, and that
-piece was not laid out again.
+The layouts in this table are those of release 1.0. They ran from ``syn/config.mk``
+without the raised hold buffer limit and from ``syn/constraint.sdc`` as it was before
+the port minimum delays counted from the clock tree (500 ps at inputs and 20 ps at
+outputs, from the clock port), so none of them holds for the present port budgets.
+Their RTL is that of release 1.0, except for two changes that leave the logic
+unchanged: the DMA arbiter inside ``sfec_dma_write`` has since been rewritten to the
+same grant function, checked over every request pattern, and the FIFO wrapper inside
+``sfec_tbcrc_enc`` has gained parameters whose defaults build the same FIFO. The
+layouts of this tree under the present budgets are under Layout status.
 
 - Detailed routing of the largest pieces peaks near 20 GB or more, so each of them
   must run alone on the machine: ``sfec_dma_read`` (21.7 GB), ``sfec_ldcore``
@@ -2287,7 +2286,77 @@ Layout status
 ~~~~~~~~~~~~~
 
 Every one of the 39 pieces under Layout pieces has a clean layout on the RTL of
-release 1.0 (Layouts), so ``make pnr`` was passed for that release. The write bypass
+release 1.0 under the earlier port minimum delays (Layouts), so ``make pnr`` was passed
+for that release. Under the present port budgets the pieces below have clean layouts on
+the RTL of this tree, with the same commands as in Layouts. The rest of ``sfec_penc``
+and the writer of ``sfec_harq`` without its buffer first stopped in clock-tree
+synthesis at the resizer's buffer limit, as did the dispatch of ``sfec_ldctl``, and
+the two ran clean with the limit raised (Flow settings). The times are of runs beside
+other layouts and simulations, with ``SFEC_CORES`` of 2 or 4, and with 6 for
+``sfec_dma_read``, which ran alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Piece
+     - Cells after placement
+     - WC setup / hold
+     - BC setup / hold
+     - Router DRC
+     - Hold buffers
+     - Time, peak memory
+   * - ``sfec_dma_write``
+     - 23,314, 2,651 um2
+     - +720 / +61 ps
+     - +951 / +3 ps
+     - 0
+     - 2,196
+     - 49 min, 7.2 GB
+   * - ``sfec_ldrr_transpose``
+     - 28,188, 3,481 um2
+     - +1,356 / +52 ps
+     - +1,713 / +3 ps
+     - 0
+     - 3,367
+     - 40 min, 9.1 GB
+   * - ``sfec_harq_writer`` without its beat buffer
+     - 8,762, 1,047 um2
+     - +788 / +18 ps
+     - +983 / +3 ps
+     - 0
+     - 2,198
+     - 20 min, 3.0 GB
+   * - beat buffer of ``sfec_harq_writer`` at one eighth of its width
+     - 5,251 and 8 macros, 2,799 um2
+     - +471 / +55 ps
+     - +512 / +2 ps
+     - 0
+     - 442
+     - 20 min, 3.0 GB
+   * - ``sfec_pscl_sort``
+     - 12,928, 1,462 um2
+     - +452 / +61 ps
+     - +1,292 / +4 ps
+     - 0
+     - 953
+     - 33 min, 4.4 GB
+   * - ``sfec_pscl_order`` at 16 lanes
+     - 16,261, 1,935 um2
+     - +439 / +58 ps
+     - +1,682 / +3 ps
+     - 0
+     - 836
+     - 29 min, 4.9 GB
+   * - ``sfec_penc`` without ``sfec_penc_code``
+     - 6,483, 620 um2
+     - +934 / +60 ps
+     - +1,080 / +4 ps
+     - 0
+     - 1,105
+     - 17 min, 2.7 GB
+DMA_READ_ROW
+
+The other pieces have no layout under the present port budgets. The write bypass
 changes the pieces ``sfec_ldcore`` and ``sfec_ldctl_engine``. On this tree
 ``make pnr SFEC_TOP=sfec_ldcore SFEC_LANES=32 SFEC_CORES=4`` reached detailed routing
 with 56,421 instances and 30 macros, after global routing at WC setup +460.9 ps and

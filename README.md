@@ -7,9 +7,9 @@ back to memory. It runs on one clock, targeting 333 MHz on ASAP7. Release 1.0 is
 commit e8472d6. This tree adds the write-path bypass of the LDPC engines, the first part
 of the orthogonal row pairs of BG1 that release 1.1 is to bring, and a hold before a
 packed group closes on an idle engine. It also offers the W beats of a write burst on the
-memory port without waiting for their AW, as AXI allows, times the reset in `make
-synth` and counts the ports' minimum delays from the clock tree at each corner. The
-pairs themselves are not built yet.
+memory port without waiting for their AW, as AXI allows, gates only the block's own
+ports with the reset, times the reset in `make synth` and counts the ports' minimum
+delays from the clock tree at each corner. The pairs themselves are not built yet.
 
 Ring 0 decodes LDPC transport blocks through two 384-lane layered decoders with HARQ
 combining, ring 1 encodes them, ring 2 decodes UCI polar codewords with an eight-path
@@ -98,39 +98,44 @@ target names are in the design notes (Measured results).
 Release 1.0 is commit e8472d6, whose `rtl/` had not changed since commit 152924d. Every
 release 1.0 run was taken on that `rtl/`, except two layout pieces that predate changes
 leaving their logic unchanged (design notes, Layouts). This tree changes `rtl/` in
-`sfec_ldctl`, `sfec_ldcore`, and the write engine and checker of `sfec_dma` only. The rows marked
-"this tree" were run on it, and the others are release 1.0's. For the units that this
-tree leaves alone they still hold.
+`sfec_ldctl` and `sfec_ldcore` (the write bypass and the dispatch's hold), in the write
+engine of `sfec_dma` (the W stream) and, by the reset gating, in every unit but
+`sfec_ldrr`, `sfec_ldcore` and `sfec_pscl`. The rows and pieces marked "this tree" were
+run on it, and the others are release 1.0's. For the units that this tree leaves alone
+they still hold.
 
 A layout is clean with every net routed, no router DRC violation and no negative setup
 or hold slack at the WC and BC corners. Every layout runs from the one `syn/config.mk`
 and `syn/constraint.sdc`, the large units in pieces and `sfec_ldcore`, `sfec_ldctl` and
-`sfec_pscl` at reduced sizes (design notes, Layout pieces). Every layout below ran under
-the earlier port minimum delays of that file (500 ps at inputs and 20 ps at outputs,
-from the clock port), and none under the present ones, which count from the clock's
-arrival at the unit's flops (design notes, Synthesis and timing).
+`sfec_pscl` at reduced sizes (design notes, Layout pieces). Release 1.0's layouts ran
+under the earlier port minimum delays of that file (500 ps at inputs and 20 ps at
+outputs, from the clock port). The pieces marked "this tree" ran under the present ones,
+which count from the clock's arrival at the unit's flops (design notes, Synthesis and
+timing), with the hold repair's buffer limit raised (design notes, Flow settings). The
+other pieces have no layout under the present port budgets.
 
 | Check | Requirement | Result | Run |
 | --- | --- | --- | --- |
-| Synthesis of `sfec_top`, 384 lanes, slow corner, before placement, the reset timed, this tree's `syn/` on the `rtl/` of commit 162c473 (the W stream as before) | 3.0 ns | missed, −337.6 ps and 1,182 endpoints, every one from `rst_n` into a falling-edge RAM input register; +445.8 ps without `rst_n`; 2,970,667 cells, 1,059 macros. Release 1.0 (commit 8abe525, `rst_n` a false path): met, +445.8 ps | `make synth` |
-| Synthesis of the reduced top | 3.0 ns | met, +445.8 ps, 1,172,498 cells, commit a0e96f6 (release 1.0) | `make synth SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` |
-| Synthesis of `sfec_ldctl`, 384 lanes, with the dispatch's hold and the reset timed, this tree | 3.0 ns | met, +629.1 ps (`rst_n` to an output), 191,493 cells | `make synth SFEC_TOP=sfec_ldctl` |
+| Synthesis of `sfec_top`, 384 lanes, slow corner, before placement, the reset timed, this tree | 3.0 ns | met, +76.3 ps (`rst_n` into a falling-edge read enable of the DMA read buffer), +488.5 ps without `rst_n`, 2,926,258 cells, 1,059 macros. Before the port-only reset gating: missed, −337.6 ps on 1,182 endpoints from `rst_n`. Release 1.0 (commit 8abe525, `rst_n` a false path): met, +445.8 ps | `make synth` |
+| Synthesis of the reduced top, the reset timed, this tree | 3.0 ns | met, +76.3 ps, +488.5 ps without `rst_n`, 1,181,301 cells, 318 macros | `make synth SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` |
+| Synthesis of `sfec_ldctl`, 384 lanes, with the dispatch's hold and the reset timed, this tree | 3.0 ns | met, +780.7 ps, 192,213 cells | `make synth SFEC_TOP=sfec_ldctl` |
 | Synthesis of `sfec_ldcore`, 384 lanes, with the write bypass, `rst_n` a false path | 3.0 ns | met, +226.2 ps | `make synth SFEC_TOP=sfec_ldcore` |
-| Synthesis of `sfec_dma_write` with W ahead of AW and the reset timed, this tree | 3.0 ns | met, +524.9 ps (`rst_n` to an output), 17,222 cells | `make synth SFEC_TOP=sfec_dma_write` |
+| Synthesis of `sfec_dma_write` with W ahead of AW and the reset timed, this tree | 3.0 ns | met, +682.0 ps, 17,330 cells | `make synth SFEC_TOP=sfec_dma_write` |
+| Synthesis of the other units that this tree changes, the reset timed, this tree | 3.0 ns | met, least +68.4 ps (`sfec_dma_read`, `rst_n` into a falling-edge read enable) | `make synth SFEC_TOP=<unit>`, design notes (Unit synthesis) |
 | Layout of `sfec_host`, whole | clean | clean, least setup slack +643.8 ps, least hold slack +0.7 ps | `make pnr`, design notes (Layouts) |
 | Layout of `sfec_tbcrc_enc`, whole | clean | clean, least setup slack +519.0 ps, least hold slack +3.5 ps | `make pnr`, design notes (Layouts) |
 | Layout of `sfec_dma`, 2 pieces | clean | clean before the W stream that may lead AW, least setup slack +262 ps, least hold slack +4 ps; not run on this tree | `make pnr`, design notes (Layouts) |
 | Layout of `sfec_tbcrc`, 2 pieces | clean | clean, least setup slack +518 ps, least hold slack +1 ps | `make pnr`, design notes (Layouts) |
-| Layout of `sfec_ldrr`, 5 pieces | clean | clean, least setup slack +96 ps, least hold slack +4 ps | `make pnr`, design notes (Layouts) |
-| Layout of `sfec_harq`, 5 pieces, the writer's beat buffer at one eighth of its width | clean | clean, least setup slack +48 ps, least hold slack +2 ps | `make pnr`, design notes (Layouts) |
+| Layout of `sfec_ldrr`, 5 pieces | clean | clean, least setup slack +96 ps, least hold slack +4 ps; this tree: `sfec_ldrr_transpose` clean, +1,356 ps and +3 ps | `make pnr`, design notes (Layouts, Layout status) |
+| Layout of `sfec_harq`, 5 pieces, the writer's beat buffer at one eighth of its width | clean | clean, least setup slack +48 ps, least hold slack +2 ps; this tree: the writer without its buffer clean, +788 ps and +3 ps, the beat buffer clean, +471 ps and +2 ps | `make pnr`, design notes (Layouts, Layout status) |
 | Layout of `sfec_ldctl`, 2 pieces at 32 lanes | clean | clean on release 1.0, least setup slack +627.2 ps, least hold slack +2 ps; not run on this tree | `make pnr`, design notes (Layouts) |
 | Layout of `sfec_ldcore`, whole at 32 lanes | clean | clean on release 1.0, least setup slack +456 ps, least hold slack +1 ps; on this tree stopped in detailed routing for time, +460.9 ps and +5.1 ps after global routing | `make pnr`, design notes (Layouts, Layout status) |
 | Layout of `sfec_ldenc`, 5 pieces | clean | clean, least setup slack +339 ps, least hold slack +2 ps | `make pnr`, design notes (Layouts) |
 | Layout of `sfec_pfront`, 4 pieces | clean | clean, least setup slack +292 ps, least hold slack +0.3 ps | `make pnr`, design notes (Layouts) |
-| Layout of `sfec_pscl`, 8 pieces at 16 lanes and N up to 256, `sfec_pscl_llr` at 8 lanes | clean | clean, least setup slack +15 ps, least hold slack +3 ps | `make pnr`, design notes (Layouts) |
-| Layout of `sfec_penc`, 3 pieces | clean | clean, least setup slack +143 ps, least hold slack +3 ps | `make pnr`, design notes (Layouts) |
-| Gate-level test on the reduced top's netlist | test `gate` passes | passed with the harness and RTL of commit a0e96f6 (release 1.0), 7 jobs in 2,190 cycles as on that RTL; not run on this tree | `make gate-test` |
-| Gate-level reset from X on that netlist | every control output known | all known, ID read after 86 cycles, commit a0e96f6 (release 1.0) | `make gate-reset` |
+| Layout of `sfec_pscl`, 8 pieces at 16 lanes and N up to 256, `sfec_pscl_llr` at 8 lanes | clean | clean, least setup slack +15 ps, least hold slack +3 ps; this tree: `sfec_pscl_sort` clean, +452 ps and +4 ps, `sfec_pscl_order` clean, +439 ps and +3 ps | `make pnr`, design notes (Layouts, Layout status) |
+| Layout of `sfec_penc`, 3 pieces | clean | clean, least setup slack +143 ps, least hold slack +3 ps; this tree: the rest without `sfec_penc_code` clean, +934 ps and +4 ps | `make pnr`, design notes (Layouts, Layout status) |
+| Gate-level test on the reduced top's netlist, this tree | test `gate` passes | passed, 7 jobs in 2,191 cycles as on the RTL | `make gate-test` |
+| Gate-level reset from X on that netlist, this tree | every control output known | all known, ID read after 86 cycles | `make gate-reset` |
 | Line and branch coverage, cover points, this tree | 90% each, all | 95.5% of lines (3,020 of 3,162) and 98.6% of branches (2,137 of 2,168), lowest unit `common`, 84.0% and 95.8%; all 41 cover points of the plan | `make coverage-check` in `make ci` |
 | Planted faults M01 to M65 (M55, M56 placed by hand), this tree | caught or equivalent, two waived at most | all caught but M05, M06, M32, M38 (equivalent by eqy), M33, M57, M62 (unobservable by SymbiYosys), M18, M30 (waived) | `make mutant-<id>` in `make ci` |
 | Proofs of host completions, FIFOs, M33, M57, M62, this tree | proof | proved for traces of any length | `make formal-host_cpl`, `formal-fifo`, `formal-m33`, `formal-m57`, `formal-m62` |
@@ -140,14 +145,12 @@ arrival at the unit's flops (design notes, Synthesis and timing).
 ## Known issues
 
 - The orthogonal row pairs of BG1, the rest of release 1.1, are not built, so rows 20 to 45 still issue one circulant a cycle (design review, Review of the orthogonal row pairs).
-- `make synth` of the full-size top misses 3.0 ns by 337.6 ps with the reset timed, on 1,182 paths from `rst_n` through the valids and readies it gates into the falling-edge input registers of four RAM groups, in `sfec_dma_read`, `sfec_ldenc_wr`, `sfec_pfront_fetch` and `sfec_harq_reader` (design notes, Top-level synthesis).
-- The reduced-top synthesis, the gate-level runs and the layouts of `sfec_ldctl` and `sfec_ldcore` predate the write bypass and have no complete run on this tree (Sign-off).
-- No layout has run under the port minimum delays of this tree, and the layouts of `sfec_dma` predate its W stream, which no longer waits for AW (Sign-off).
-- The reduced top's netlist predates the W stream, so `make gate-test` on it meets AWs that wait for W, which that netlist does not serve, and is not run until the reduced top is synthesized again (Sign-off).
+- LAYOUT_STATUS_PLACEHOLDER
+- A piece's inputs are taken to change at the clock's arrival with no clock-to-output time, so the hold repair buffers every short input path and feedthrough of a piece (2,198 hold buffers in the 8,762 cells of the HARQ writer without its buffer), which a layout of the whole block would not need (design notes, Flow settings).
 - A write client must give a beat it is asked for within three cycles (`a_w_data_ready` in `sfec_dma_chk`), a bound read from the clients' logic, not proved (design notes, sfec_dma).
 - `sfec_pscl_llr` is laid out whole at 8 processing elements per path only, as at 16 its 22,837 ports without the lanes need a die that did not route in 21.7 GB (design notes, Layout pieces).
 - The full-size top has no gate-level run, as its netlist needs about 32 GB in Icarus (verification notes, Gate-level tests).
-- The DMA read buffer's half-cycle read address path is the worst path of both tops (design notes, Top-level synthesis).
+- The worst path of both tops runs from `rst_n` into a falling-edge read enable of the DMA read buffer, with +76.3 ps against a reset input delay of 1,200 ps, and without the reset the buffer's half-cycle read address path has +488.5 ps (design notes, Top-level synthesis).
 - Paths between the layout pieces of a unit, and the HARQ beat buffer's fanout to its 16 groups, are timed only in the unit's synthesis (design notes, Layout pieces).
 - The LDPC encoder's codeword banks have no falling-edge input registers, as in groups their enable keeps only +207.5 ps (design notes, RAMs).
 - The fetch, DMA read and HARQ interlock proofs are bounded, as longer runs gave no result in time (verification notes, Formal proofs).
