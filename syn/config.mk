@@ -27,6 +27,7 @@ export BC_LIB_FILES        = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # 1 ps from flop-to-flop paths that the repair on global-route parasitics had left at zero
 # (four endpoints of sfec_host at BC). The corner check after routing is at zero.
 export HOLD_SLACK_MARGIN   = 5
+export HOLD_BUFFER_PERCENT ?= 60
 export PRE_CTS_TCL         = $(SFEC_ROOT)/syn/hold_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SFEC_ROOT)/syn/hold_buffers.tcl
 
