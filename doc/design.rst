@@ -1667,7 +1667,8 @@ units not yet laid out it fails on their missing reports.
   that the repair had left at zero. Two pieces lost up to 7.4 ps of that margin at BC
   and take 10 ps (Layouts).
 - The hold repair of clock-tree synthesis and global routing may add buffers up to 60%
-  of the instances (``syn/hold_buffers.tcl``), against the resizer's default of 20%. A
+  of the instances (``HOLD_BUFFER_PERCENT``, ``syn/hold_buffers.tcl``), against the
+  resizer's default of 20%. A
   piece's inputs change at the clock's arrival with no clock-to-output time, so every
   short path from an input port and every feedthrough to an output port needs hold
   buffers. Under the present port budgets the rest of ``sfec_penc``, the dispatch of
@@ -2290,8 +2291,11 @@ release 1.0 under the earlier port minimum delays (Layouts), so ``make pnr`` was
 for that release. Under the present port budgets the pieces below have clean layouts on
 the RTL of this tree, with the same commands as in Layouts. The rest of ``sfec_penc``
 and the writer of ``sfec_harq`` without its buffer first stopped in clock-tree
-synthesis at the resizer's buffer limit, as did the dispatch of ``sfec_ldctl``, and
-the two ran clean with the limit raised (Flow settings). The times are of runs beside
+synthesis at the resizer's buffer limit and ran clean with the limit raised (Flow
+settings). The dispatch of ``sfec_ldctl`` stopped there at 20% (1,066 hold buffers) and
+at 60% (3,197), and at 100% of its instances it routed without DRC violations but
+misses BC hold by 1.3 ps (−2.4 ps in all). That is its third attempt, and its figure
+is recorded as a miss. The times are of runs beside
 other layouts and simulations, with ``SFEC_CORES`` of 2 or 4, and with 6 for
 ``sfec_dma_read``, which ran alone.
 
@@ -2354,7 +2358,46 @@ other layouts and simulations, with ``SFEC_CORES`` of 2 or 4, and with 6 for
      - 0
      - 1,105
      - 17 min, 2.7 GB
-DMA_READ_ROW
+   * - ``sfec_ldrr_readout``
+     - 17,020, 1,934 um2
+     - +878 / +57 ps
+     - +1,027 / +0.0 ps
+     - 0
+     - 2,224
+     - 35 min, 5.0 GB
+   * - ``sfec_pscl_llr_path`` at 16 lanes and N up to 256
+     - 13,651, 1,472 um2
+     - +306 / +57 ps
+     - +1,218 / +4 ps
+     - 0
+     - 61
+     - 37 min, 4.3 GB
+   * - ``sfec_ldctl`` at 32 lanes without ``sfec_ldctl_engine`` (dispatch), with
+       ``HOLD_BUFFER_PERCENT=100``, not clean
+     - 8,658, 949 um2
+     - +608 / +18 ps
+     - +907 / −1.3 ps
+     - 0
+     - 3,331
+     - 18 min, 3.3 GB
+   * - ``sfec_dma_read``, not clean
+     - 56,726 and 32 macros, 16,335 um2
+     - +264 / +60 ps
+     - +406 / −3.8 ps
+     - 0
+     - 8,456
+     - 1 h 35 min, 22.7 GB
+
+The layout of ``sfec_dma_read`` routed without DRC violations but misses BC hold by
+3.8 ps, with −18.4 ps in all, on registers of the R data from the ``r_data`` input
+port. On the worst the input arrives with the reference flop's clock,
+180.9 ps after the edge, and the capturing flop's clock arrives 218.2 ps after it, so
+the path needs 37.3 ps of skew, 50 ps of uncertainty and 9.5 ps of hold time. The
+repair put five hold buffers on it, aiming at 5 ps over zero on global-route
+parasitics, and after detailed routing 3.8 ps were missing. This is the first attempt
+under the present budgets. The next is ``HOLD_SLACK_MARGIN=15`` on this piece, as two pieces of release
+1.0 took 10 ps for the same loss (Flow settings), and it needs the machine alone for
+about an hour and a half.
 
 The other pieces have no layout under the present port budgets. The write bypass
 changes the pieces ``sfec_ldcore`` and ``sfec_ldctl_engine``. On this tree
