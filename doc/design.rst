@@ -1665,7 +1665,9 @@ units not yet laid out it fails on their missing reports.
 - The repair aims 5 ps over zero on every endpoint (``HOLD_SLACK_MARGIN``), because
   detailed routing then took about 1 ps from four flop-to-flop paths of ``sfec_host``
   that the repair had left at zero. Two pieces lost up to 7.4 ps of that margin at BC
-  and take 10 ps (Layouts).
+  and take 10 ps (Layouts). Under the present port budgets detailed routing took up
+  to 10.3 ps, so the later layouts of this tree aim 10 or 15 ps over zero (Layout
+  status).
 - The hold repair of clock-tree synthesis and global routing may add buffers up to 60%
   of the instances (``HOLD_BUFFER_PERCENT``, ``syn/hold_buffers.tcl``), against the
   resizer's default of 20%. A
@@ -2288,16 +2290,21 @@ Layout status
 
 Every one of the 39 pieces under Layout pieces has a clean layout on the RTL of
 release 1.0 under the earlier port minimum delays (Layouts), so ``make pnr`` was passed
-for that release. Under the present port budgets the pieces below have clean layouts on
-the RTL of this tree, with the same commands as in Layouts. The rest of ``sfec_penc``
-and the writer of ``sfec_harq`` without its buffer first stopped in clock-tree
-synthesis at the resizer's buffer limit and ran clean with the limit raised (Flow
-settings). The dispatch of ``sfec_ldctl`` stopped there at 20% (1,066 hold buffers) and
-at 60% (3,197), and at 100% of its instances it routed without DRC violations but
-misses BC hold by 1.3 ps (−2.4 ps in all). That is its third attempt, and its figure
-is recorded as a miss. The times are of runs beside
-other layouts and simulations, with ``SFEC_CORES`` of 2 or 4, and with 6 for
-``sfec_dma_read``, which ran alone.
+for that release. Under the present port budgets the pieces below have layouts on the
+RTL of this tree, with the commands in Layouts and the settings of the last column.
+The rest of ``sfec_penc`` and the writer of ``sfec_harq`` without its buffer first
+stopped in clock-tree synthesis at the resizer's buffer limit of 20% and ran clean at
+60%, which ``syn/config.mk`` now sets (Flow settings). The first layout of
+``sfec_dma_read`` missed BC hold by 3.8 ps and the dispatch of ``sfec_ldctl`` by 1.3 ps
+at 100%, so detailed routing took up to 8.8 ps of the 5 ps that the repair aims over
+zero. The later layouts therefore aim 10 ps over zero, and 15 ps where release 1.0
+took 10 ps, as did the second layout of ``sfec_dma_read``. These later layouts ran the
+flow commands of ``make pnr`` (as ``make -n pnr`` prints them) in two parts, to global
+routing with two threads and from there with the thread count of the last column, so
+that no two detailed routings that together need more than the machine's memory ran
+at once. Their time leaves out the wait between the parts, and they ran beside other
+layouts except where the column says alone. The peak memory is that of the largest
+process.
 
 .. list-table::
    :header-rows: 1
@@ -2309,6 +2316,15 @@ other layouts and simulations, with ``SFEC_CORES`` of 2 or 4, and with 6 for
      - Router DRC
      - Hold buffers
      - Time, peak memory
+     - Beyond the command in Layouts
+   * - ``sfec_dma_read``
+     - 61,435 and 32 macros, 16,680 um2
+     - +270.0 / +80.7 ps
+     - +401.1 / +4.7 ps
+     - 0
+     - 13,142
+     - 1 h 37 min, 21.7 GB
+     - ``HOLD_SLACK_MARGIN=15``; 5 threads after global routing, alone
    * - ``sfec_dma_write``
      - 23,314, 2,651 um2
      - +720 / +61 ps
@@ -2316,6 +2332,7 @@ other layouts and simulations, with ``SFEC_CORES`` of 2 or 4, and with 6 for
      - 0
      - 2,196
      - 49 min, 7.2 GB
+     - none
    * - ``sfec_ldrr_transpose``
      - 28,188, 3,481 um2
      - +1,356 / +52 ps
@@ -2323,41 +2340,7 @@ other layouts and simulations, with ``SFEC_CORES`` of 2 or 4, and with 6 for
      - 0
      - 3,367
      - 40 min, 9.1 GB
-   * - ``sfec_harq_writer`` without its beat buffer
-     - 8,762, 1,047 um2
-     - +788 / +18 ps
-     - +983 / +3 ps
-     - 0
-     - 2,198
-     - 20 min, 3.0 GB
-   * - beat buffer of ``sfec_harq_writer`` at one eighth of its width
-     - 5,251 and 8 macros, 2,799 um2
-     - +471 / +55 ps
-     - +512 / +2 ps
-     - 0
-     - 442
-     - 20 min, 3.0 GB
-   * - ``sfec_pscl_sort``
-     - 12,928, 1,462 um2
-     - +452 / +61 ps
-     - +1,292 / +4 ps
-     - 0
-     - 953
-     - 33 min, 4.4 GB
-   * - ``sfec_pscl_order`` at 16 lanes
-     - 16,261, 1,935 um2
-     - +439 / +58 ps
-     - +1,682 / +3 ps
-     - 0
-     - 836
-     - 29 min, 4.9 GB
-   * - ``sfec_penc`` without ``sfec_penc_code``
-     - 6,483, 620 um2
-     - +934 / +60 ps
-     - +1,080 / +4 ps
-     - 0
-     - 1,105
-     - 17 min, 2.7 GB
+     - none
    * - ``sfec_ldrr_readout``
      - 17,020, 1,934 um2
      - +878 / +57 ps
@@ -2365,6 +2348,63 @@ other layouts and simulations, with ``SFEC_CORES`` of 2 or 4, and with 6 for
      - 0
      - 2,224
      - 35 min, 5.0 GB
+     - none
+   * - ``sfec_harq_writer`` without its beat buffer
+     - 8,762, 1,047 um2
+     - +788 / +18 ps
+     - +983 / +3 ps
+     - 0
+     - 2,198
+     - 20 min, 3.0 GB
+     - none
+   * - beat buffer of ``sfec_harq_writer`` at one eighth of its width
+     - 5,251 and 8 macros, 2,799 um2
+     - +471 / +55 ps
+     - +512 / +2 ps
+     - 0
+     - 442
+     - 20 min, 3.0 GB
+     - none
+   * - ``sfec_ldctl_engine`` at 32 lanes
+     - 36,692, 4,512 um2
+     - +852.9 / +21.4 ps
+     - +1,007.5 / +4.8 ps
+     - 0
+     - 3,809
+     - 1 h 7 min, 11.3 GB
+     - ``HOLD_SLACK_MARGIN=10``; 4 threads
+   * - ``sfec_ldctl`` at 32 lanes without ``sfec_ldctl_engine`` (dispatch), not clean
+     - 8,658, 949 um2
+     - +608 / +18 ps
+     - +907 / −1.3 ps
+     - 0
+     - 3,331
+     - 18 min, 3.3 GB
+     - ``HOLD_BUFFER_PERCENT=100``
+   * - ``sfec_ldcore`` at 32 lanes
+     - 57,486 and 30 macros, 14,907 um2
+     - +432.1 / +51.9 ps
+     - +488.6 / +2.5 ps
+     - 0
+     - 5,123
+     - 1 h 12 min, 21.0 GB
+     - ``HOLD_SLACK_MARGIN=10``; 6 threads, alone
+   * - ``sfec_pscl_sort``
+     - 12,928, 1,462 um2
+     - +452 / +61 ps
+     - +1,292 / +4 ps
+     - 0
+     - 953
+     - 33 min, 4.4 GB
+     - none
+   * - ``sfec_pscl_order`` at 16 lanes
+     - 16,261, 1,935 um2
+     - +439 / +58 ps
+     - +1,682 / +3 ps
+     - 0
+     - 836
+     - 29 min, 4.9 GB
+     - none
    * - ``sfec_pscl_llr_path`` at 16 lanes and N up to 256
      - 13,651, 1,472 um2
      - +306 / +57 ps
@@ -2372,42 +2412,37 @@ other layouts and simulations, with ``SFEC_CORES`` of 2 or 4, and with 6 for
      - 0
      - 61
      - 37 min, 4.3 GB
-   * - ``sfec_ldctl`` at 32 lanes without ``sfec_ldctl_engine`` (dispatch), with
-       ``HOLD_BUFFER_PERCENT=100``, not clean
-     - 8,658, 949 um2
-     - +608 / +18 ps
-     - +907 / −1.3 ps
+     - none
+   * - ``sfec_penc`` without ``sfec_penc_code``
+     - 6,483, 620 um2
+     - +934 / +60 ps
+     - +1,080 / +4 ps
      - 0
-     - 3,331
-     - 18 min, 3.3 GB
-   * - ``sfec_dma_read``, not clean
-     - 56,726 and 32 macros, 16,335 um2
-     - +264 / +60 ps
-     - +406 / −3.8 ps
-     - 0
-     - 8,456
-     - 1 h 35 min, 22.7 GB
+     - 1,105
+     - 17 min, 2.7 GB
+     - none
 
-The layout of ``sfec_dma_read`` routed without DRC violations but misses BC hold by
-3.8 ps, with −18.4 ps in all, on registers of the R data from the ``r_data`` input
-port. On the worst the input arrives with the reference flop's clock,
-180.9 ps after the edge, and the capturing flop's clock arrives 218.2 ps after it, so
-the path needs 37.3 ps of skew, 50 ps of uncertainty and 9.5 ps of hold time. The
-repair put five hold buffers on it, aiming at 5 ps over zero on global-route
-parasitics, and after detailed routing 3.8 ps were missing. This is the first attempt
-under the present budgets. The next is ``HOLD_SLACK_MARGIN=15`` on this piece, as two pieces of release
-1.0 took 10 ps for the same loss (Flow settings), and it needs the machine alone for
-about an hour and a half.
+The rows without a thread count ran ``make pnr`` whole with ``SFEC_CORES`` of 2 or 4,
+beside other layouts and simulations.
 
-The other pieces have no layout under the present port budgets. The write bypass
-changes the pieces ``sfec_ldcore`` and ``sfec_ldctl_engine``. On this tree
-``make pnr SFEC_TOP=sfec_ldcore SFEC_LANES=32 SFEC_CORES=4`` reached detailed routing
-with 56,421 instances and 30 macros, after global routing at WC setup +460.9 ps and
-hold +5.1 ps with 36 hold buffers, and was stopped in the first optimization pass of
-detailed routing (11,683 violations left at 30% of the pass, 19.7 GB, 1 h 32 min from
-its start), so that CI could run alone. With four router threads its first pass took
-about 30 minutes. It is not counted as an attempt, and ``sfec_ldctl_engine`` was not
-run on this tree. Two earlier ways of cutting the design did not finish detailed
+The dispatch of ``sfec_ldctl`` stopped in clock-tree synthesis at the buffer limit of
+20% (1,066 hold buffers) and at 60% (3,197), and at 100% of its instances it routed
+without DRC violations but misses BC hold by 1.3 ps (−2.4 ps in all). That is its third
+attempt, and its figure is recorded as a miss. The first layout of ``sfec_dma_read``
+under the present budgets routed without DRC violations and missed BC hold by 3.8 ps,
+−18.4 ps in all, on registers of the R data from the ``r_data`` input port, which
+needed 37.3 ps of clock skew, 50 ps of uncertainty and 9.5 ps of hold time; with the
+repair aiming 15 ps over zero the second is clean.
+
+The other 26 pieces of Layouts have no layout under the present port budgets, as the
+machine's time ran out before them: ``sfec_host``, ``sfec_tbcrc_enc``, both pieces of
+``sfec_tbcrc``, ``sfec_ldrr_store``, ``sfec_ldrr_align`` and the rest of ``sfec_ldrr``,
+``sfec_harq_merge``, ``sfec_harq_track`` and the rest of ``sfec_harq``, the five pieces
+of ``sfec_ldenc``, the four of ``sfec_pfront``, ``sfec_pscl_llr``, ``sfec_pscl_paths``,
+``sfec_pscl_beta``, ``sfec_pscl_load`` and the rest of ``sfec_pscl``, and
+``sfec_penc_code`` and its ``sfec_polar_build``.
+
+Two earlier ways of cutting the design did not finish detailed
 routing and are kept below. The whole ``sfec_harq_writer`` (30,407 cells after
 synthesis and 64 tiles) had no layout after two attempts, and is now laid out in two
 pieces instead, the writer without its beat buffer and the beat buffer at one eighth
