@@ -2317,6 +2317,22 @@ process.
      - Hold buffers
      - Time, peak memory
      - Beyond the command in Layouts
+   * - ``sfec_host``
+     - 36,873 and 9 macros, 5,181 um2
+     - +558.6 / +61.3 ps
+     - +886.4 / +4.3 ps
+     - 0
+     - 9,109
+     - 56 min, 9.5 GB
+     - ``HOLD_SLACK_MARGIN=10``; 3 threads
+   * - ``sfec_tbcrc_enc``
+     - 38,086 and 12 macros, 5,681 um2
+     - +614.5 / +64.5 ps
+     - +971.0 / +0.5 ps
+     - 0
+     - 9,604
+     - 51 min, 10.4 GB
+     - ``HOLD_SLACK_MARGIN=10``; 3 threads
    * - ``sfec_dma_read``
      - 61,435 and 32 macros, 16,680 um2
      - +270.0 / +80.7 ps
@@ -2341,6 +2357,14 @@ process.
      - 3,367
      - 40 min, 9.1 GB
      - none
+   * - ``sfec_ldrr_align``
+     - 16,761, 1,784 um2
+     - +809.6 / +62.5 ps
+     - +991.3 / +3.5 ps
+     - 0
+     - 1,438
+     - 32 min, 5.7 GB
+     - ``HOLD_SLACK_MARGIN=10``; 3 threads
    * - ``sfec_ldrr_readout``
      - 17,020, 1,934 um2
      - +878 / +57 ps
@@ -2349,6 +2373,14 @@ process.
      - 2,224
      - 35 min, 5.0 GB
      - none
+   * - ``sfec_harq_track``
+     - 23,111, 2,935 um2
+     - +1,291.9 / +52.4 ps
+     - +1,717.6 / +3.7 ps
+     - 0
+     - 1,547
+     - 36 min, 7.3 GB
+     - ``HOLD_SLACK_MARGIN=10``; 3 threads
    * - ``sfec_harq_writer`` without its beat buffer
      - 8,762, 1,047 um2
      - +788 / +18 ps
@@ -2389,6 +2421,30 @@ process.
      - 5,123
      - 1 h 12 min, 21.0 GB
      - ``HOLD_SLACK_MARGIN=10``; 6 threads, alone
+   * - ``sfec_ldcore_shifter``, one bit wide
+     - 19,208, 2,196 um2
+     - +1,294.4 / +60.2 ps
+     - +1,655.7 / +5.8 ps
+     - 0
+     - 147
+     - 35 min, 6.3 GB
+     - ``HOLD_SLACK_MARGIN=10``; 3 threads
+   * - ``sfec_ldenc_load``
+     - 16,525, 1,884 um2
+     - +753.3 / +67.4 ps
+     - +1,013.6 / +6.7 ps
+     - 0
+     - 1,102
+     - 32 min, 5.6 GB
+     - ``HOLD_SLACK_MARGIN=10``; 3 threads
+   * - ``sfec_ldenc_out``
+     - 23,389, 3,101 um2
+     - +715.2 / +70.1 ps
+     - +1,528.4 / +6.3 ps
+     - 0
+     - 1,800
+     - 42 min, 7.3 GB
+     - ``HOLD_SLACK_MARGIN=10``; 3 threads
    * - ``sfec_pscl_sort``
      - 12,928, 1,462 um2
      - +452 / +61 ps
@@ -2434,13 +2490,13 @@ under the present budgets routed without DRC violations and missed BC hold by 3.
 needed 37.3 ps of clock skew, 50 ps of uncertainty and 9.5 ps of hold time; with the
 repair aiming 15 ps over zero the second is clean.
 
-The other 26 pieces of Layouts have no layout under the present port budgets, as the
-machine's time ran out before them: ``sfec_host``, ``sfec_tbcrc_enc``, both pieces of
-``sfec_tbcrc``, ``sfec_ldrr_store``, ``sfec_ldrr_align`` and the rest of ``sfec_ldrr``,
-``sfec_harq_merge``, ``sfec_harq_track`` and the rest of ``sfec_harq``, the five pieces
-of ``sfec_ldenc``, the four of ``sfec_pfront``, ``sfec_pscl_llr``, ``sfec_pscl_paths``,
-``sfec_pscl_beta``, ``sfec_pscl_load`` and the rest of ``sfec_pscl``, and
-``sfec_penc_code`` and its ``sfec_polar_build``.
+The other 19 pieces of Layouts have no layout under the present port budgets, as the
+machine's time ran out before them: both pieces of ``sfec_tbcrc``, ``sfec_ldrr_store``
+and the rest of ``sfec_ldrr``, ``sfec_harq_merge`` and the rest of ``sfec_harq``,
+``sfec_ldenc_code`` without its shifter and the rest of ``sfec_ldenc``, the four pieces
+of ``sfec_pfront``, ``sfec_pscl_llr``, ``sfec_pscl_paths``, ``sfec_pscl_beta``,
+``sfec_pscl_load`` and the rest of ``sfec_pscl``, and ``sfec_penc_code`` and its
+``sfec_polar_build``.
 
 Two earlier ways of cutting the design did not finish detailed
 routing and are kept below. The whole ``sfec_harq_writer`` (30,407 cells after

@@ -111,8 +111,9 @@ and `syn/constraint.sdc`, the large units in pieces and `sfec_ldcore`, `sfec_ldc
 under the earlier port minimum delays of that file (500 ps at inputs and 20 ps at
 outputs, from the clock port). The pieces marked "this tree" ran under the present ones,
 which count from the clock's arrival at the unit's flops (design notes, Synthesis and
-timing), with the hold repair's buffer limit raised (design notes, Flow settings). The
-other pieces have no layout under the present port budgets.
+timing), with the hold repair's buffer limit raised and, in the later layouts, the
+repair aiming 10 or 15 ps over zero rather than 5 (design notes, Flow settings, Layout
+status). The other pieces have no layout under the present port budgets.
 
 | Check | Requirement | Result | Run |
 | --- | --- | --- | --- |
@@ -122,15 +123,15 @@ other pieces have no layout under the present port budgets.
 | Synthesis of `sfec_ldcore`, 384 lanes, with the write bypass, `rst_n` a false path | 3.0 ns | met, +226.2 ps | `make synth SFEC_TOP=sfec_ldcore` |
 | Synthesis of `sfec_dma_write` with W ahead of AW and the reset timed, this tree | 3.0 ns | met, +682.0 ps, 17,330 cells | `make synth SFEC_TOP=sfec_dma_write` |
 | Synthesis of the other units that this tree changes, the reset timed, this tree | 3.0 ns | met, least +68.4 ps (`sfec_dma_read`, `rst_n` into a falling-edge read enable) | `make synth SFEC_TOP=<unit>`, design notes (Unit synthesis) |
-| Layout of `sfec_host`, whole | clean | clean, least setup slack +643.8 ps, least hold slack +0.7 ps | `make pnr`, design notes (Layouts) |
-| Layout of `sfec_tbcrc_enc`, whole | clean | clean, least setup slack +519.0 ps, least hold slack +3.5 ps | `make pnr`, design notes (Layouts) |
+| Layout of `sfec_host`, whole | clean | clean on release 1.0, least setup slack +643.8 ps, least hold slack +0.7 ps; this tree: clean, +558.6 ps and +4.3 ps | `make pnr`, design notes (Layouts, Layout status) |
+| Layout of `sfec_tbcrc_enc`, whole | clean | clean on release 1.0, least setup slack +519.0 ps, least hold slack +3.5 ps; this tree: clean, +614.5 ps and +0.5 ps | `make pnr`, design notes (Layouts, Layout status) |
 | Layout of `sfec_dma`, 2 pieces | clean | clean before the W stream that may lead AW, least setup slack +262 ps, least hold slack +4 ps; this tree: both clean, `sfec_dma_write` +720 ps and +3 ps, `sfec_dma_read` +270.0 ps and +4.7 ps at its second attempt (the first missed BC hold by 3.8 ps) | `make pnr`, design notes (Layouts, Layout status) |
 | Layout of `sfec_tbcrc`, 2 pieces | clean | clean, least setup slack +518 ps, least hold slack +1 ps | `make pnr`, design notes (Layouts) |
-| Layout of `sfec_ldrr`, 5 pieces | clean | clean, least setup slack +96 ps, least hold slack +4 ps; this tree: `sfec_ldrr_transpose` clean, +1,356 ps and +3 ps, `sfec_ldrr_readout` clean, +878 ps and +0.0 ps | `make pnr`, design notes (Layouts, Layout status) |
-| Layout of `sfec_harq`, 5 pieces, the writer's beat buffer at one eighth of its width | clean | clean, least setup slack +48 ps, least hold slack +2 ps; this tree: the writer without its buffer clean, +788 ps and +3 ps, the beat buffer clean, +471 ps and +2 ps | `make pnr`, design notes (Layouts, Layout status) |
+| Layout of `sfec_ldrr`, 5 pieces | clean | clean, least setup slack +96 ps, least hold slack +4 ps; this tree: `sfec_ldrr_transpose` clean, +1,356 ps and +3 ps, `sfec_ldrr_align` clean, +809.6 ps and +3.5 ps, `sfec_ldrr_readout` clean, +878 ps and +0.0 ps | `make pnr`, design notes (Layouts, Layout status) |
+| Layout of `sfec_harq`, 5 pieces, the writer's beat buffer at one eighth of its width | clean | clean, least setup slack +48 ps, least hold slack +2 ps; this tree: `sfec_harq_track` clean, +1,291.9 ps and +3.7 ps, the writer without its buffer clean, +788 ps and +3 ps, the beat buffer clean, +471 ps and +2 ps | `make pnr`, design notes (Layouts, Layout status) |
 | Layout of `sfec_ldctl`, 2 pieces at 32 lanes | clean | clean on release 1.0, least setup slack +627.2 ps, least hold slack +2 ps; this tree: `sfec_ldctl_engine` clean, +852.9 ps and +4.8 ps, the dispatch not clean after three attempts, routed without DRC violations, +608 ps setup, BC hold −1.3 ps | `make pnr`, design notes (Layouts, Layout status) |
 | Layout of `sfec_ldcore`, whole at 32 lanes | clean | clean on release 1.0, least setup slack +456 ps, least hold slack +1 ps; this tree: clean, +432.1 ps and +2.5 ps | `make pnr`, design notes (Layouts, Layout status) |
-| Layout of `sfec_ldenc`, 5 pieces | clean | clean, least setup slack +339 ps, least hold slack +2 ps | `make pnr`, design notes (Layouts) |
+| Layout of `sfec_ldenc`, 5 pieces | clean | clean, least setup slack +339 ps, least hold slack +2 ps; this tree: `sfec_ldcore_shifter` clean, +1,294.4 ps and +5.8 ps, `sfec_ldenc_out` clean, +715.2 ps and +6.3 ps, `sfec_ldenc_load` clean, +753.3 ps and +6.7 ps | `make pnr`, design notes (Layouts, Layout status) |
 | Layout of `sfec_pfront`, 4 pieces | clean | clean, least setup slack +292 ps, least hold slack +0.3 ps | `make pnr`, design notes (Layouts) |
 | Layout of `sfec_pscl`, 8 pieces at 16 lanes and N up to 256, `sfec_pscl_llr` at 8 lanes | clean | clean, least setup slack +15 ps, least hold slack +3 ps; this tree: `sfec_pscl_sort` clean, +452 ps and +4 ps, `sfec_pscl_order` clean, +439 ps and +3 ps, `sfec_pscl_llr_path` clean, +306 ps and +4 ps | `make pnr`, design notes (Layouts, Layout status) |
 | Layout of `sfec_penc`, 3 pieces | clean | clean, least setup slack +143 ps, least hold slack +3 ps; this tree: the rest without `sfec_penc_code` clean, +934 ps and +4 ps | `make pnr`, design notes (Layouts, Layout status) |
@@ -145,7 +146,7 @@ other pieces have no layout under the present port budgets.
 ## Known issues
 
 - The orthogonal row pairs of BG1, the rest of release 1.1, are not built, so rows 20 to 45 still issue one circulant a cycle (design review, Review of the orthogonal row pairs).
-- Under the present port minimum delays 12 of the 39 layout pieces are clean on this tree (both pieces of `sfec_dma`, `sfec_ldcore`, the engine of `sfec_ldctl`, two pieces of `sfec_ldrr`, two of `sfec_harq`, three of `sfec_pscl` and one of `sfec_penc`). The dispatch of `sfec_ldctl` misses BC hold by 1.3 ps after its third attempt. The other 26 pieces have only release 1.0's layouts under the earlier port budgets, and were not run for lack of machine time (Sign-off, design notes, Layout status).
+- Under the present port minimum delays 19 of the 39 layout pieces are clean on this tree (`sfec_host`, `sfec_tbcrc_enc`, both pieces of `sfec_dma`, `sfec_ldcore`, the engine of `sfec_ldctl`, three pieces of `sfec_ldrr`, three of `sfec_harq`, three of `sfec_ldenc`, three of `sfec_pscl` and one of `sfec_penc`). The dispatch of `sfec_ldctl` misses BC hold by 1.3 ps after its third attempt. The other 19 pieces have only release 1.0's layouts under the earlier port budgets, and were not run for lack of machine time (Sign-off, design notes, Layout status).
 - A piece's inputs are taken to change at the clock's arrival with no clock-to-output time, so the hold repair buffers every short input path and feedthrough of a piece (2,198 hold buffers in the 8,762 cells of the HARQ writer without its buffer), which a layout of the whole block would not need (design notes, Flow settings).
 - A write client must give a beat it is asked for within three cycles (`a_w_data_ready` in `sfec_dma_chk`), a bound read from the clients' logic, not proved (design notes, sfec_dma).
 - `sfec_pscl_llr` is laid out whole at 8 processing elements per path only, as at 16 its 22,837 ports without the lanes need a die that did not route in 21.7 GB (design notes, Layout pieces).
