@@ -2445,6 +2445,14 @@ process.
      - 1,800
      - 42 min, 7.3 GB
      - ``HOLD_SLACK_MARGIN=10``; 3 threads
+   * - ``sfec_ram_1r1w``, 15 bits by 256 (column table of ``sfec_pfront_recover``)
+     - 24,804, 3,227 um2
+     - +1,003.3 / +56.8 ps
+     - +1,525.9 / +7.6 ps
+     - 0
+     - 3,891
+     - 45 min, 7.2 GB
+     - ``HOLD_SLACK_MARGIN=10``; 3 threads
    * - ``sfec_pscl_sort``
      - 12,928, 1,462 um2
      - +452 / +61 ps
@@ -2453,6 +2461,22 @@ process.
      - 953
      - 33 min, 4.4 GB
      - none
+   * - ``sfec_pscl_beta`` at 16 lanes and N up to 256
+     - 36,845, 4,081 um2
+     - +728.8 / +68.3 ps
+     - +1,440.3 / +8.3 ps
+     - 0
+     - 956
+     - 50 min, 11.0 GB
+     - ``HOLD_SLACK_MARGIN=10``; 4 threads
+   * - ``sfec_pscl_load`` at 16 lanes and N up to 256
+     - 31,484, 4,142 um2
+     - +244.3 / +54.2 ps
+     - +709.4 / +0.8 ps
+     - 0
+     - 5,364
+     - 48 min, 8.8 GB
+     - ``HOLD_SLACK_MARGIN=10``; 3 threads
    * - ``sfec_pscl_order`` at 16 lanes
      - 16,261, 1,935 um2
      - +439 / +58 ps
@@ -2490,13 +2514,13 @@ under the present budgets routed without DRC violations and missed BC hold by 3.
 needed 37.3 ps of clock skew, 50 ps of uncertainty and 9.5 ps of hold time; with the
 repair aiming 15 ps over zero the second is clean.
 
-The other 19 pieces of Layouts have no layout under the present port budgets, as the
+The other 16 pieces of Layouts have no layout under the present port budgets, as the
 machine's time ran out before them: both pieces of ``sfec_tbcrc``, ``sfec_ldrr_store``
 and the rest of ``sfec_ldrr``, ``sfec_harq_merge`` and the rest of ``sfec_harq``,
-``sfec_ldenc_code`` without its shifter and the rest of ``sfec_ldenc``, the four pieces
-of ``sfec_pfront``, ``sfec_pscl_llr``, ``sfec_pscl_paths``, ``sfec_pscl_beta``,
-``sfec_pscl_load`` and the rest of ``sfec_pscl``, and ``sfec_penc_code`` and its
-``sfec_polar_build``.
+``sfec_ldenc_code`` without its shifter and the rest of ``sfec_ldenc``,
+``sfec_polar_build``, ``sfec_pfront_recover`` and the rest of ``sfec_pfront``,
+``sfec_pscl_llr``, ``sfec_pscl_paths`` and the rest of ``sfec_pscl``, and
+``sfec_penc_code`` and its ``sfec_polar_build``.
 
 Two earlier ways of cutting the design did not finish detailed
 routing and are kept below. The whole ``sfec_harq_writer`` (30,407 cells after
