@@ -2421,6 +2421,14 @@ process.
      - 5,123
      - 1 h 12 min, 21.0 GB
      - ``HOLD_SLACK_MARGIN=10``; 6 threads, alone
+   * - ``sfec_ldenc_code`` without its shifter
+     - 38,948, 4,831 um2
+     - +612.1 / +64.0 ps
+     - +903.3 / +7.5 ps
+     - 0
+     - 4,821
+     - 47 min, 11.5 GB
+     - ``HOLD_SLACK_MARGIN=10``; 4 threads
    * - ``sfec_ldcore_shifter``, one bit wide
      - 19,208, 2,196 um2
      - +1,294.4 / +60.2 ps
@@ -2514,13 +2522,12 @@ under the present budgets routed without DRC violations and missed BC hold by 3.
 needed 37.3 ps of clock skew, 50 ps of uncertainty and 9.5 ps of hold time; with the
 repair aiming 15 ps over zero the second is clean.
 
-The other 16 pieces of Layouts have no layout under the present port budgets, as the
+The other 15 pieces of Layouts have no layout under the present port budgets, as the
 machine's time ran out before them: both pieces of ``sfec_tbcrc``, ``sfec_ldrr_store``
-and the rest of ``sfec_ldrr``, ``sfec_harq_merge`` and the rest of ``sfec_harq``,
-``sfec_ldenc_code`` without its shifter and the rest of ``sfec_ldenc``,
-``sfec_polar_build``, ``sfec_pfront_recover`` and the rest of ``sfec_pfront``,
-``sfec_pscl_llr``, ``sfec_pscl_paths`` and the rest of ``sfec_pscl``, and
-``sfec_penc_code`` and its ``sfec_polar_build``.
+and the rest of ``sfec_ldrr``, ``sfec_harq_merge`` and the rest of ``sfec_harq``, the
+rest of ``sfec_ldenc``, ``sfec_polar_build``, ``sfec_pfront_recover`` and the rest of
+``sfec_pfront``, ``sfec_pscl_llr``, ``sfec_pscl_paths`` and the rest of ``sfec_pscl``,
+and ``sfec_penc_code`` and its ``sfec_polar_build``.
 
 Two earlier ways of cutting the design did not finish detailed
 routing and are kept below. The whole ``sfec_harq_writer`` (30,407 cells after
