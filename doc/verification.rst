@@ -65,13 +65,15 @@ Running the tests
 - An earlier run of the release's ``rtl/`` took 75 min 33 s beside the full-size
   synthesis on the other six cores, at 123.2 processor-minutes against the 66.8
   above, because sharing the machine slows the two cores well below their idle speed.
-- The targets' processor time alone (66.8 minutes for the release, 67.7 now) needs more
+- The targets' processor time alone (66.8 minutes for the release, 65.2 now) needs more
   than half an hour on two cores, so CI misses the half-hour aim of the requirements.
-- ``.ci/run`` on a clean clone of commit 01d96de on two cores (``taskset -c 0,1``) of
-  the 8-core machine with nothing else running and an empty home folder took 41 min
-  37 s. The 1-minute load average was 0.73 at the start. All 198 targets passed, with
-  67.7 processor-minutes in the targets, and coverage was 95.5% of lines (3,020 of 3,162), 98.6% of branches (2,137 of 2,168) and
-  41 of 41 cover points.
+- ``.ci/run`` on a clean clone of commit b9a5156 on two cores (``taskset -c 0,1``) of
+  the 8-core machine with nothing else running and an empty home folder took 38 min
+  59 s. The 1-minute load average was 1.02 at the start, a layout having ended a
+  minute before. All 198 targets passed, with 65.2 processor-minutes in the targets,
+  and coverage was 95.5% of lines (3,020 of 3,162), 98.6% of branches (2,137 of
+  2,168) and 41 of 41 cover points. An earlier run of the same ``rtl/``, ``dv/`` and
+  ``syn/`` (commit 01d96de) took 41 min 37 s at 67.7 processor-minutes.
 
 Reference model
 ---------------
