@@ -2461,6 +2461,14 @@ process.
      - 3,891
      - 45 min, 7.2 GB
      - ``HOLD_SLACK_MARGIN=10``; 3 threads
+   * - ``sfec_pscl_paths`` at 16 lanes and N up to 256 without its sorter
+     - 37,553, 4,000 um2
+     - +109.8 / +53.4 ps
+     - +631.0 / +6.8 ps
+     - 0
+     - 402
+     - 39 min, 11.8 GB
+     - ``HOLD_SLACK_MARGIN=10``; 6 threads, alone
    * - ``sfec_pscl_sort``
      - 12,928, 1,462 um2
      - +452 / +61 ps
@@ -2522,12 +2530,12 @@ under the present budgets routed without DRC violations and missed BC hold by 3.
 needed 37.3 ps of clock skew, 50 ps of uncertainty and 9.5 ps of hold time; with the
 repair aiming 15 ps over zero the second is clean.
 
-The other 15 pieces of Layouts have no layout under the present port budgets, as the
+The other 14 pieces of Layouts have no layout under the present port budgets, as the
 machine's time ran out before them: both pieces of ``sfec_tbcrc``, ``sfec_ldrr_store``
 and the rest of ``sfec_ldrr``, ``sfec_harq_merge`` and the rest of ``sfec_harq``, the
 rest of ``sfec_ldenc``, ``sfec_polar_build``, ``sfec_pfront_recover`` and the rest of
-``sfec_pfront``, ``sfec_pscl_llr``, ``sfec_pscl_paths`` and the rest of ``sfec_pscl``,
-and ``sfec_penc_code`` and its ``sfec_polar_build``.
+``sfec_pfront``, ``sfec_pscl_llr`` and the rest of ``sfec_pscl``, and
+``sfec_penc_code`` and its ``sfec_polar_build``.
 
 Two earlier ways of cutting the design did not finish detailed
 routing and are kept below. The whole ``sfec_harq_writer`` (30,407 cells after
