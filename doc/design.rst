@@ -2299,11 +2299,12 @@ stopped in clock-tree synthesis at the resizer's buffer limit of 20% and ran cle
 at 100%, so detailed routing took up to 8.8 ps of the 5 ps that the repair aims over
 zero. The later layouts therefore aim 10 ps over zero, and 15 ps where release 1.0
 took 10 ps, as did the second layout of ``sfec_dma_read``. These later layouts ran the
-flow commands of ``make pnr`` (as ``make -n pnr`` prints them) in two parts, to global
-routing with two threads and from there with the thread count of the last column, so
-that no two detailed routings that together need more than the machine's memory ran
-at once. Their time leaves out the wait between the parts, and they ran beside other
-layouts except where the column says alone. The peak memory is that of the largest
+flow commands of ``make pnr`` (as ``make -n pnr`` prints them) in parts, to global
+routing with two threads and from there with the thread count of the last column (the
+last ones to detailed routing with it, and on with two), so that no two detailed
+routings that together need more than the machine's memory ran at once. Their time
+leaves out the waits between the parts, and they ran beside other layouts except where
+the column says alone. The peak memory is that of the largest
 process.
 
 .. list-table::
@@ -2333,6 +2334,14 @@ process.
      - 9,604
      - 51 min, 10.4 GB
      - ``HOLD_SLACK_MARGIN=10``; 3 threads
+   * - ``sfec_tbcrc`` without the TB table
+     - 52,666 and 8 macros, 8,970 um2
+     - +549.7 / +19.3 ps
+     - +617.3 / +2.1 ps
+     - 0
+     - 8,941
+     - 46 min, 17.6 GB
+     - ``HOLD_SLACK_MARGIN=10``; 6 threads
    * - ``sfec_dma_read``
      - 61,435 and 32 macros, 16,680 um2
      - +270.0 / +80.7 ps
@@ -2373,6 +2382,14 @@ process.
      - 2,224
      - 35 min, 5.0 GB
      - none
+   * - ``sfec_ldrr`` without its four pieces
+     - 56,407 and 6 macros, 8,625 um2
+     - +574.1 / +11.5 ps
+     - +595.7 / +11.5 ps
+     - 0
+     - 13,387
+     - 1 h 13 min, 18.2 GB
+     - ``HOLD_SLACK_MARGIN=15``; 6 threads
    * - ``sfec_harq_track``
      - 23,111, 2,935 um2
      - +1,291.9 / +52.4 ps
@@ -2530,10 +2547,10 @@ under the present budgets routed without DRC violations and missed BC hold by 3.
 needed 37.3 ps of clock skew, 50 ps of uncertainty and 9.5 ps of hold time; with the
 repair aiming 15 ps over zero the second is clean.
 
-The other 14 pieces of Layouts have no layout under the present port budgets, as the
-machine's time ran out before them: both pieces of ``sfec_tbcrc``, ``sfec_ldrr_store``
-and the rest of ``sfec_ldrr``, ``sfec_harq_merge`` and the rest of ``sfec_harq``, the
-rest of ``sfec_ldenc``, ``sfec_polar_build``, ``sfec_pfront_recover`` and the rest of
+The other 12 pieces of Layouts have no layout under the present port budgets, as the
+machine's time ran out before them: the TB table of ``sfec_tbcrc``,
+``sfec_ldrr_store``, ``sfec_harq_merge`` and the rest of ``sfec_harq``, the rest of
+``sfec_ldenc``, ``sfec_polar_build``, ``sfec_pfront_recover`` and the rest of
 ``sfec_pfront``, ``sfec_pscl_llr`` and the rest of ``sfec_pscl``, and
 ``sfec_penc_code`` and its ``sfec_polar_build``.
 
