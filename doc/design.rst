@@ -2414,6 +2414,14 @@ process.
      - 442
      - 20 min, 3.0 GB
      - none
+   * - ``sfec_harq`` without the merge, track and writer, not clean
+     - 44,302 and 16 macros, 9,575 um2
+     - +325.7 / +9.5 ps
+     - +454.0 / −3.1 ps
+     - 0
+     - 7,009
+     - 56 min, 20.5 GB
+     - ``MACRO_PLACE_HALO="6 6"``, ``HOLD_SLACK_MARGIN=10``; 6 threads
    * - ``sfec_ldctl_engine`` at 32 lanes
      - 36,692, 4,512 um2
      - +852.9 / +21.4 ps
@@ -2478,6 +2486,14 @@ process.
      - 3,891
      - 45 min, 7.2 GB
      - ``HOLD_SLACK_MARGIN=10``; 3 threads
+   * - ``sfec_pfront`` without the build and the recovery
+     - 40,822 and 4 macros, 15,999 um2
+     - +414.6 / +6.1 ps
+     - +501.8 / +2.2 ps
+     - 0
+     - 7,962
+     - 1 h 15 min, 21.2 GB
+     - ``HOLD_SLACK_MARGIN=10``; 6 threads
    * - ``sfec_pscl_paths`` at 16 lanes and N up to 256 without its sorter
      - 37,553, 4,000 um2
      - +109.8 / +53.4 ps
@@ -2547,12 +2563,19 @@ under the present budgets routed without DRC violations and missed BC hold by 3.
 needed 37.3 ps of clock skew, 50 ps of uncertainty and 9.5 ps of hold time; with the
 repair aiming 15 ps over zero the second is clean.
 
-The other 12 pieces of Layouts have no layout under the present port budgets, as the
+The rest of ``sfec_harq`` first stopped in global routing with 5,965 overflow left
+after 30 extra iterations, nearly all in the 40 um beside the die's left edge, where
+the macro placer had set ten of the 16 tiles 4 um apart and 2 um from the pins. With
+halos of 6 um (``MACRO_PLACE_HALO="6 6"``) its second attempt routed without DRC
+violations and misses BC hold by 3.1 ps (−7.2 ps in all) on paths from the ``cb_next``
+command input to the command queue's registers, which have one hold buffer each. Its
+figure is recorded as a miss.
+
+The other 10 pieces of Layouts have no layout under the present port budgets, as the
 machine's time ran out before them: the TB table of ``sfec_tbcrc``,
-``sfec_ldrr_store``, ``sfec_harq_merge`` and the rest of ``sfec_harq``, the rest of
-``sfec_ldenc``, ``sfec_polar_build``, ``sfec_pfront_recover`` and the rest of
-``sfec_pfront``, ``sfec_pscl_llr`` and the rest of ``sfec_pscl``, and
-``sfec_penc_code`` and its ``sfec_polar_build``.
+``sfec_ldrr_store``, ``sfec_harq_merge``, the rest of ``sfec_ldenc``,
+``sfec_polar_build``, ``sfec_pfront_recover``, ``sfec_pscl_llr`` and the rest of
+``sfec_pscl``, and ``sfec_penc_code`` and its ``sfec_polar_build``.
 
 Two earlier ways of cutting the design did not finish detailed
 routing and are kept below. The whole ``sfec_harq_writer`` (30,407 cells after
