@@ -2542,6 +2542,14 @@ process.
      - 61
      - 37 min, 4.3 GB
      - none
+   * - ``sfec_pscl`` at 16 lanes and N up to 256 without its five pieces
+     - 35,331, 4,053 um2
+     - +55.9 / +3.5 ps
+     - +638.4 / +1.9 ps
+     - 0
+     - 8,880
+     - 1 h 7 min, 16.9 GB
+     - ``HOLD_SLACK_MARGIN=10``; 6 threads
    * - ``sfec_penc_code`` without ``sfec_polar_build``
      - 42,232, 4,847 um2
      - +141.6 / +39.9 ps
@@ -2579,11 +2587,11 @@ violations and misses BC hold by 3.1 ps (−7.2 ps in all) on paths from the ``c
 command input to the command queue's registers, which have one hold buffer each. Its
 figure is recorded as a miss.
 
-The other 9 pieces of Layouts have no layout under the present port budgets, as the
+The other 8 pieces of Layouts have no layout under the present port budgets, as the
 machine's time ran out before them: the TB table of ``sfec_tbcrc``,
 ``sfec_ldrr_store``, ``sfec_harq_merge``, the rest of ``sfec_ldenc``,
-``sfec_polar_build``, ``sfec_pfront_recover``, ``sfec_pscl_llr`` and the rest of
-``sfec_pscl``, and the ``sfec_polar_build`` of ``sfec_penc``.
+``sfec_polar_build`` at the sizes of ``sfec_pfront``, ``sfec_pfront_recover``,
+``sfec_pscl_llr``, and ``sfec_polar_build`` at the sizes of ``sfec_penc``.
 
 Two earlier ways of cutting the design did not finish detailed
 routing and are kept below. The whole ``sfec_harq_writer`` (30,407 cells after
