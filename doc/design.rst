@@ -2334,6 +2334,14 @@ process.
      - 9,604
      - 51 min, 10.4 GB
      - ``HOLD_SLACK_MARGIN=10``; 3 threads
+   * - ``sfec_tbcrc_table``
+     - 41,961, 5,501 um2
+     - +394.6 / +70.8 ps
+     - +723.8 / +6.1 ps
+     - 0
+     - 3,115
+     - 52 min, 14.1 GB
+     - ``HOLD_SLACK_MARGIN=10``; 6 threads
    * - ``sfec_tbcrc`` without the TB table
      - 52,666 and 8 macros, 8,970 um2
      - +549.7 / +19.3 ps
@@ -2587,9 +2595,8 @@ violations and misses BC hold by 3.1 ps (−7.2 ps in all) on paths from the ``c
 command input to the command queue's registers, which have one hold buffer each. Its
 figure is recorded as a miss.
 
-The other 8 pieces of Layouts have no layout under the present port budgets, as the
-machine's time ran out before them: the TB table of ``sfec_tbcrc``,
-``sfec_ldrr_store``, ``sfec_harq_merge``, the rest of ``sfec_ldenc``,
+The other 7 pieces of Layouts have no layout under the present port budgets, as the
+machine's time ran out before them: ``sfec_ldrr_store``, ``sfec_harq_merge``, the rest of ``sfec_ldenc``,
 ``sfec_polar_build`` at the sizes of ``sfec_pfront``, ``sfec_pfront_recover``,
 ``sfec_pscl_llr``, and ``sfec_polar_build`` at the sizes of ``sfec_penc``.
 
