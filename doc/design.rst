@@ -2374,6 +2374,14 @@ process.
      - 3,367
      - 40 min, 9.1 GB
      - none
+   * - ``sfec_ldrr_store``
+     - 29,987 and 48 macros, 16,663 um2
+     - +132.2 / +40.7 ps
+     - +474.8 / +3.2 ps
+     - 0
+     - 11
+     - 1 h 3 min, 17.8 GB
+     - ``HOLD_SLACK_MARGIN=10``; 6 threads
    * - ``sfec_ldrr_align``
      - 16,761, 1,784 um2
      - +809.6 / +62.5 ps
@@ -2595,8 +2603,8 @@ violations and misses BC hold by 3.1 ps (−7.2 ps in all) on paths from the ``c
 command input to the command queue's registers, which have one hold buffer each. Its
 figure is recorded as a miss.
 
-The other 7 pieces of Layouts have no layout under the present port budgets, as the
-machine's time ran out before them: ``sfec_ldrr_store``, ``sfec_harq_merge``, the rest of ``sfec_ldenc``,
+The other 6 pieces of Layouts have no layout under the present port budgets, as the
+machine's time ran out before them: ``sfec_harq_merge``, the rest of ``sfec_ldenc``,
 ``sfec_polar_build`` at the sizes of ``sfec_pfront``, ``sfec_pfront_recover``,
 ``sfec_pscl_llr``, and ``sfec_polar_build`` at the sizes of ``sfec_penc``.
 

@@ -127,7 +127,7 @@ status). The other pieces have no layout under the present port budgets.
 | Layout of `sfec_tbcrc_enc`, whole | clean | clean on release 1.0, least setup slack +519.0 ps, least hold slack +3.5 ps; this tree: clean, +614.5 ps and +0.5 ps | `make pnr`, design notes (Layouts, Layout status) |
 | Layout of `sfec_dma`, 2 pieces | clean | clean before the W stream that may lead AW, least setup slack +262 ps, least hold slack +4 ps; this tree: both clean, `sfec_dma_write` +720 ps and +3 ps, `sfec_dma_read` +270.0 ps and +4.7 ps at its second attempt (the first missed BC hold by 3.8 ps) | `make pnr`, design notes (Layouts, Layout status) |
 | Layout of `sfec_tbcrc`, 2 pieces | clean | clean, least setup slack +518 ps, least hold slack +1 ps; this tree: both clean, `sfec_tbcrc_table` +394.6 ps and +6.1 ps, the rest +549.7 ps and +2.1 ps | `make pnr`, design notes (Layouts, Layout status) |
-| Layout of `sfec_ldrr`, 5 pieces | clean | clean, least setup slack +96 ps, least hold slack +4 ps; this tree: `sfec_ldrr_transpose` clean, +1,356 ps and +3 ps, `sfec_ldrr_align` clean, +809.6 ps and +3.5 ps, `sfec_ldrr_readout` clean, +878 ps and +0.0 ps, the rest clean, +574.1 ps and +11.5 ps | `make pnr`, design notes (Layouts, Layout status) |
+| Layout of `sfec_ldrr`, 5 pieces | clean | clean, least setup slack +96 ps, least hold slack +4 ps; this tree: all five clean, `sfec_ldrr_transpose` +1,356 ps and +3 ps, `sfec_ldrr_store` +132.2 ps and +3.2 ps, `sfec_ldrr_align` +809.6 ps and +3.5 ps, `sfec_ldrr_readout` +878 ps and +0.0 ps, the rest +574.1 ps and +11.5 ps | `make pnr`, design notes (Layouts, Layout status) |
 | Layout of `sfec_harq`, 5 pieces, the writer's beat buffer at one eighth of its width | clean | clean, least setup slack +48 ps, least hold slack +2 ps; this tree: `sfec_harq_track` clean, +1,291.9 ps and +3.7 ps, the writer without its buffer clean, +788 ps and +3 ps, the beat buffer clean, +471 ps and +2 ps, the rest not clean after two attempts, routed without DRC violations, +325.7 ps setup, BC hold −3.1 ps | `make pnr`, design notes (Layouts, Layout status) |
 | Layout of `sfec_ldctl`, 2 pieces at 32 lanes | clean | clean on release 1.0, least setup slack +627.2 ps, least hold slack +2 ps; this tree: `sfec_ldctl_engine` clean, +852.9 ps and +4.8 ps, the dispatch not clean after three attempts, routed without DRC violations, +608 ps setup, BC hold −1.3 ps | `make pnr`, design notes (Layouts, Layout status) |
 | Layout of `sfec_ldcore`, whole at 32 lanes | clean | clean on release 1.0, least setup slack +456 ps, least hold slack +1 ps; this tree: clean, +432.1 ps and +2.5 ps | `make pnr`, design notes (Layouts, Layout status) |
@@ -146,7 +146,7 @@ status). The other pieces have no layout under the present port budgets.
 ## Known issues
 
 - The orthogonal row pairs of BG1, the rest of release 1.1, are not built, so rows 20 to 45 still issue one circulant a cycle (design review, Review of the orthogonal row pairs).
-- Under the present port minimum delays 30 of the 39 layout pieces are clean on this tree (`sfec_host`, `sfec_tbcrc_enc`, both pieces of `sfec_tbcrc`, both pieces of `sfec_dma`, `sfec_ldcore`, the engine of `sfec_ldctl`, four pieces of `sfec_ldrr`, three of `sfec_harq`, four of `sfec_ldenc`, two of `sfec_pfront`, seven of `sfec_pscl` and two of `sfec_penc`). The dispatch of `sfec_ldctl` misses BC hold by 1.3 ps after its third attempt, and the rest of `sfec_harq` by 3.1 ps after its second. The other 7 pieces have only release 1.0's layouts under the earlier port budgets, and were not run for lack of machine time (Sign-off, design notes, Layout status).
+- Under the present port minimum delays 31 of the 39 layout pieces are clean on this tree (`sfec_host`, `sfec_tbcrc_enc`, both pieces of `sfec_tbcrc`, both pieces of `sfec_dma`, `sfec_ldcore`, the engine of `sfec_ldctl`, all five of `sfec_ldrr`, three of `sfec_harq`, four of `sfec_ldenc`, two of `sfec_pfront`, seven of `sfec_pscl` and two of `sfec_penc`). The dispatch of `sfec_ldctl` misses BC hold by 1.3 ps after its third attempt, and the rest of `sfec_harq` by 3.1 ps after its second. The other 6 pieces have only release 1.0's layouts under the earlier port budgets, and were not run for lack of machine time (Sign-off, design notes, Layout status).
 - A piece's inputs are taken to change at the clock's arrival with no clock-to-output time, so the hold repair buffers every short input path and feedthrough of a piece (2,198 hold buffers in the 8,762 cells of the HARQ writer without its buffer), which a layout of the whole block would not need (design notes, Flow settings).
 - A write client must give a beat it is asked for within three cycles (`a_w_data_ready` in `sfec_dma_chk`), a bound read from the clients' logic, not proved (design notes, sfec_dma).
 - `sfec_pscl_llr` is laid out whole at 8 processing elements per path only, as at 16 its 22,837 ports without the lanes need a die that did not route in 21.7 GB (design notes, Layout pieces).
