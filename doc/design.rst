@@ -2494,6 +2494,14 @@ process.
      - 1,800
      - 42 min, 7.3 GB
      - ``HOLD_SLACK_MARGIN=10``; 3 threads
+   * - ``sfec_pfront_recover`` without its column table
+     - 51,004, 6,294 um2
+     - +167.3 / +67.9 ps
+     - +698.1 / +7.9 ps
+     - 0
+     - 6,692
+     - 1 h 15 min, 15.5 GB
+     - ``HOLD_SLACK_MARGIN=10``; 6 threads
    * - ``sfec_ram_1r1w``, 15 bits by 256 (column table of ``sfec_pfront_recover``)
      - 24,804, 3,227 um2
      - +1,003.3 / +56.8 ps
@@ -2603,10 +2611,9 @@ violations and misses BC hold by 3.1 ps (−7.2 ps in all) on paths from the ``c
 command input to the command queue's registers, which have one hold buffer each. Its
 figure is recorded as a miss.
 
-The other 6 pieces of Layouts have no layout under the present port budgets, as the
+The other 5 pieces of Layouts have no layout under the present port budgets, as the
 machine's time ran out before them: ``sfec_harq_merge``, the rest of ``sfec_ldenc``,
-``sfec_polar_build`` at the sizes of ``sfec_pfront``, ``sfec_pfront_recover``,
-``sfec_pscl_llr``, and ``sfec_polar_build`` at the sizes of ``sfec_penc``.
+``sfec_polar_build`` at the sizes of ``sfec_pfront``, ``sfec_pscl_llr``, and ``sfec_polar_build`` at the sizes of ``sfec_penc``.
 
 Two earlier ways of cutting the design did not finish detailed
 routing and are kept below. The whole ``sfec_harq_writer`` (30,407 cells after
