@@ -2611,9 +2611,18 @@ violations and misses BC hold by 3.1 ps (−7.2 ps in all) on paths from the ``c
 command input to the command queue's registers, which have one hold buffer each. Its
 figure is recorded as a miss.
 
-The other 5 pieces of Layouts have no layout under the present port budgets, as the
-machine's time ran out before them: ``sfec_harq_merge``, the rest of ``sfec_ldenc``,
-``sfec_polar_build`` at the sizes of ``sfec_pfront``, ``sfec_pscl_llr``, and ``sfec_polar_build`` at the sizes of ``sfec_penc``.
+The rest of ``sfec_ldenc`` stopped in clock-tree synthesis at its first attempt. Its
+codeword banks take their write data straight from the ``u_code.bank_wdata`` input
+port, and the clock reached the tiles' clock pins about 200 ps after the register that
+the minimum input delay refers to, to which the tiles add a hold time of 50 ps and the
+repair 80 ps of uncertainty. Hold repair put 22,776 buffers on these paths (worst
+−272 ps before it), and detailed placement then could not place 7,914 instances at 40%
+utilization (DPL-0036). A second attempt at ``CORE_UTILIZATION=30`` was not run for
+lack of machine time.
+
+The other 4 pieces of Layouts have no layout under the present port budgets, as the
+machine's time ran out before them: ``sfec_harq_merge``, ``sfec_pscl_llr`` and
+``sfec_polar_build`` at the sizes of ``sfec_pfront`` and of ``sfec_penc``.
 
 Two earlier ways of cutting the design did not finish detailed
 routing and are kept below. The whole ``sfec_harq_writer`` (30,407 cells after
