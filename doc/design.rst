@@ -2518,6 +2518,14 @@ process.
      - 7,962
      - 1 h 15 min, 21.2 GB
      - ``HOLD_SLACK_MARGIN=10``; 6 threads
+   * - ``sfec_pscl_llr`` whole at 8 lanes and N up to 256
+     - 54,499 and 10 macros, 7,505 um2
+     - +89.0 / +70.0 ps
+     - +1,097.6 / +8.0 ps
+     - 0
+     - 3,239
+     - 1 h 48 min, 19.7 GB
+     - ``HOLD_SLACK_MARGIN=10``; 6 threads
    * - ``sfec_pscl_paths`` at 16 lanes and N up to 256 without its sorter
      - 37,553, 4,000 um2
      - +109.8 / +53.4 ps
@@ -2620,9 +2628,9 @@ repair 80 ps of uncertainty. Hold repair put 22,776 buffers on these paths (wors
 utilization (DPL-0036). A second attempt at ``CORE_UTILIZATION=30`` was not run for
 lack of machine time.
 
-The other 4 pieces of Layouts have no layout under the present port budgets, as the
-machine's time ran out before them: ``sfec_harq_merge``, ``sfec_pscl_llr`` and
-``sfec_polar_build`` at the sizes of ``sfec_pfront`` and of ``sfec_penc``.
+The other 3 pieces of Layouts have no layout under the present port budgets, as the
+machine's time ran out before them: ``sfec_harq_merge`` and ``sfec_polar_build`` at the
+sizes of ``sfec_pfront`` and of ``sfec_penc``.
 
 Two earlier ways of cutting the design did not finish detailed
 routing and are kept below. The whole ``sfec_harq_writer`` (30,407 cells after
