@@ -147,7 +147,7 @@ status). The other pieces have no layout under the present port budgets.
 
 - The orthogonal row pairs of BG1, the rest of release 1.1, are not built, so rows 20 to 45 still issue one circulant a cycle (design review, Review of the orthogonal row pairs).
 - Under the present port minimum delays 33 of the 39 layout pieces are clean on this tree (`sfec_host`, `sfec_tbcrc_enc`, both pieces of `sfec_tbcrc`, both pieces of `sfec_dma`, `sfec_ldcore`, the engine of `sfec_ldctl`, all five of `sfec_ldrr`, three of `sfec_harq`, four of `sfec_ldenc`, three of `sfec_pfront`, all eight of `sfec_pscl` and two of `sfec_penc`). The dispatch of `sfec_ldctl` misses BC hold by 1.3 ps after its third attempt, and the rest of `sfec_harq` by 3.1 ps after its second. The rest of `sfec_ldenc` stopped in clock-tree synthesis at its first attempt, as detailed placement could not place the 22,776 hold buffers on its codeword banks' write data from an input port, and its second was not run. The other 3 pieces have only release 1.0's layouts under the earlier port budgets, and were not run for lack of machine time (Sign-off, design notes, Layout status).
-- A piece's inputs are taken to change at the clock's arrival with no clock-to-output time, so the hold repair buffers every short input path and feedthrough of a piece (2,198 hold buffers in the 8,762 cells of the HARQ writer without its buffer), which a layout of the whole block would not need (design notes, Flow settings).
+- A piece's inputs are taken to change at the clock's arrival with no clock-to-output time, so the hold repair buffers every short input path and feedthrough of a piece (2,198 hold buffers in the 8,762 cells of the HARQ writer without its buffer), which a layout of the whole block would not need, and tiles whose clock pins the tree reaches about 200 ps after the register that the minimum refers to need hundreds of ps of it on their inputs (design notes, Flow settings, Layout status).
 - A write client must give a beat it is asked for within three cycles (`a_w_data_ready` in `sfec_dma_chk`), a bound read from the clients' logic, not proved (design notes, sfec_dma).
 - `sfec_pscl_llr` is laid out whole at 8 processing elements per path only, as at 16 its 22,837 ports without the lanes need a die that did not route in 21.7 GB (design notes, Layout pieces).
 - The full-size top has no gate-level run, as its netlist needs about 32 GB in Icarus (verification notes, Gate-level tests).
