@@ -145,7 +145,7 @@ FLOW        = $(MAKE) -C $(SYN_DIR) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abs
               SFEC_FILES=$(SYN_DIR)/files.f SFEC_PARAMS="$(strip $(SYN_PARAMS))" \
               SFEC_CUT="$(strip $(SFEC_CUT))" NUM_CORES=$(SFEC_CORES) WORK_HOME=$(SYN_DIR)
 
-.PHONY: synth pnr pnr-report
+.PHONY: synth layout pnr pnr-report
 $(SYN_DIR)/files.f: FORCE
 	mkdir -p $(SYN_DIR)
 	$(FLIST) --no-checkers rtl/sfec.f | sed 's|^|$(CURDIR)/|' > $@
@@ -154,11 +154,30 @@ synth: $(SYN_DIR)/files.f
 	$(FLOW) synth
 	$(FLOW) run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=1_3_timing
 
-pnr: $(SYN_DIR)/files.f
+# One layout of SFEC_TOP with the variables above and any flow setting given to make. The old
+# corner report goes first, so that a run that stops early leaves none to pass the check.
+layout: $(SYN_DIR)/files.f
+	rm -f $(SYN_DIR)/reports/asap7/$(SYN_NAME)/base/6_corners.rpt
 	$(FLOW)
 	$(FLOW) run RUN_SCRIPT=$(CURDIR)/syn/corners.tcl RUN_LOG_NAME_STEM=6_corners
+	$(PYTHON) syn/pnr_report.py $(SYN_DIR)
+
+# LAYOUT PIECES
+# make pnr lays out every piece of syn/pieces.mk, goes on past a piece that fails, and then
+# fails unless every piece is clean. make pnr-<piece> lays out one piece.
+include syn/pieces.mk
+PNR_PIECES = $(sort $(patsubst PIECE.%,%,$(filter PIECE.%,$(.VARIABLES))))
+PNR_DIRS   = $(addprefix $(abspath $(BUILD))/synth/,$(PNR_PIECES))
+
+pnr:
+	$(MAKE) --no-print-directory -k $(addprefix pnr-,$(PNR_PIECES)); \
+	  $(PYTHON) syn/pnr_report.py $(PNR_DIRS)
+
+pnr-%:
+	$(if $(PIECE.$*),,$(error no layout piece $*))
+	$(MAKE) --no-print-directory layout $(PIECE.$*)
 
 pnr-report:
-	$(PYTHON) syn/pnr_report.py $(BUILD)/synth
+	$(PYTHON) syn/pnr_report.py $(PNR_DIRS)
 
 include dv/gate/gate.mk

@@ -1312,20 +1312,25 @@ Two rules keep the 384-lane engine in time and in reach of synthesis:
 Layout
 ------
 
-``make pnr SFEC_TOP=<unit>`` runs the stock OpenROAD flow for ASAP7 on one unit, with
-the same ``syn/config.mk`` and ``syn/constraint.sdc`` for every unit. ``sfec_top``,
-``sfec_ldctl`` and ``sfec_ldcore`` take ``SFEC_LANES`` and are built in
-``build/synth/<unit>_<lanes>``, the other units in ``build/synth/<unit>``. The hold
-repair margins are given under Synthesis and layout results.
+``make pnr`` runs the stock OpenROAD flow for ASAP7 on every layout piece (Layout
+pieces), one after another, with the same ``syn/config.mk`` and ``syn/constraint.sdc``
+for every piece. ``syn/pieces.mk`` names each piece after its build folder under
+``build/synth`` and gives its make variables and the flow settings it needs beyond
+``syn/config.mk``, each with its reason. ``make pnr-<piece>`` lays out one piece, and
+``make layout`` lays out ``SFEC_TOP`` with any other variables. ``make pnr`` goes on
+past a piece that fails and then fails unless every piece is clean. On this machine
+the 39 pieces take about 34 hours one at a time, and the largest need up to 24 GB, so
+``make -j`` is safe only with memory to match.
 
 After the flow, ``syn/corners.tcl`` times the routed design with its extracted
 parasitics at the WC and BC corners, counts the nets that join two or more pins
 without a wire, and counts the cells and macros and their area without the filler
-cells. ``make pnr-report`` prints a table of every layout under
-``build/synth`` from these reports and the router's metrics: routed or not, router
-DRC count, worst and total negative setup and hold slack at each corner, cell count
-and area. It fails on a missing report, a line it cannot parse or a layout that is
-not clean.
+cells. ``syn/pnr_report.py`` prints a table from these reports and the router's
+metrics: routed or not, router DRC count, worst and total negative setup and hold
+slack at each corner, cell count and area. It fails on a missing report, a report
+older than the routed design, a line it cannot parse or a layout that is not clean.
+Every layout ends with it, and deletes its old corner report first, so a run that
+stops early fails. ``make pnr-report`` prints the table over every piece.
 
 Measured results
 ----------------
@@ -1654,9 +1659,8 @@ Flow settings
 ~~~~~~~~~~~~~
 
 Every layout runs from the one ``syn/config.mk`` and ``syn/constraint.sdc``, with
-separate minimum and maximum delays on every port. ``make pnr-report`` also fails on
-a corner report older than the routed design, and over a build folder that holds
-units not yet laid out it fails on their missing reports.
+separate minimum and maximum delays on every port, and with the settings of
+``syn/pieces.mk`` for each piece.
 
 - Hold is repaired with 80 ps of clock uncertainty at the macro clock pins and 50 ps
   elsewhere, and the corner check uses 50 ps everywhere. Detailed routing took up to
@@ -1683,7 +1687,7 @@ units not yet laid out it fails on their missing reports.
   rather than the thread count (Layout status).
 - Port pins may take every track (``PLACE_PINS_ARGS``), because the interface ports of
   ``sfec_host`` outnumber the pin positions at the default spacing of two tracks. A
-  piece can set the variable on the command line of ``make pnr``.
+  piece can set the variable in ``syn/pieces.mk``.
 - The clock pin is placed before the port pins, in the middle of the bottom edge, and
   no port pin comes within eight tracks of it (``syn/clock_pin.tcl``). Clock-tree
   synthesis routes the clock on M5 with twice the signal spacing, so a port pin on the
@@ -1708,9 +1712,8 @@ both.
 
 The cell counts are those of the sub-modules in the hierarchical report of the reduced
 top of the gate-level runs, where every unit is at its layout size. The remainder of a
-unit without its cut sub-modules is the unit's count less theirs. Every layout is
-started as ``make pnr`` with the variables given, and with the flow settings that
-Layouts gives for it.
+unit without its cut sub-modules is the unit's count less theirs. ``make pnr`` lays
+out every piece with the variables given and the flow settings of ``syn/pieces.mk``.
 
 The RAM groups of the HARQ beat buffers and the accumulation store came after those
 counts. Synthesized alone, the whole writer now has 30,407 cells, the reader 17,774
@@ -1722,7 +1725,7 @@ counts. Synthesized alone, the whole writer now has 30,407 cells, the reader 17,
    * - Unit
      - Pieces laid out
      - Cells after synthesis
-     - Variables of ``make pnr``
+     - Variables of ``make layout``
    * - ``sfec_host``
      - whole
      - 22,212
@@ -1922,7 +1925,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - Time, peak memory
      - Setting beyond ``syn/config.mk``
    * - ``sfec_host``, whole
-     - ``make pnr SFEC_TOP=sfec_host``
+     - ``make layout SFEC_TOP=sfec_host``
      - 30,568 and 9 macros, 4,678 um2
      - +643.8 / +58.9 ps
      - +928.9 / +0.7 ps
@@ -1930,7 +1933,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - 1 h 28 min, 9.7 GB
      - none
    * - ``sfec_tbcrc_enc``, whole
-     - ``make pnr SFEC_TOP=sfec_tbcrc_enc``
+     - ``make layout SFEC_TOP=sfec_tbcrc_enc``
      - 31,809 and 12 macros, 5,202 um2
      - +519.0 / +56.2 ps
      - +995.2 / +3.5 ps
@@ -1938,7 +1941,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - 1 h 40 min, 10.0 GB
      - none
    * - ``sfec_dma_read`` (read engine of ``sfec_dma``)
-     - ``make pnr SFEC_TOP=sfec_dma_read``
+     - ``make layout SFEC_TOP=sfec_dma_read``
      - 54,442 and 32 macros, 16,173 um2
      - +262 / +59 ps
      - +510 / +4 ps
@@ -1946,7 +1949,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - 1 h 34 min, 21.7 GB
      - none
    * - ``sfec_dma_write`` (write engine of ``sfec_dma``)
-     - ``make pnr SFEC_TOP=sfec_dma_write``
+     - ``make layout SFEC_TOP=sfec_dma_write``
      - 22,621, 2,593 um2
      - +733.7 / +59.6 ps
      - +969.4 / +4.0 ps
@@ -1954,7 +1957,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - 1 h 31 min, 7.0 GB
      - none
    * - ``sfec_tbcrc_table`` (TB table of ``sfec_tbcrc``)
-     - ``make pnr SFEC_TOP=sfec_tbcrc_table``
+     - ``make layout SFEC_TOP=sfec_tbcrc_table``
      - 41,326, 5,489 um2
      - +518 / +58 ps
      - +821 / +3 ps
@@ -1962,7 +1965,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - 1 h 1 min, 13.5 GB
      - none
    * - ``sfec_tbcrc`` without the TB table, payload store in two RAM groups
-     - ``make pnr SFEC_TOP=sfec_tbcrc SFEC_CUT=sfec_tbcrc_table``
+     - ``make layout SFEC_TOP=sfec_tbcrc SFEC_CUT=sfec_tbcrc_table``
      - 49,478 and 8 macros, 8,740 um2
      - +566 / +52 ps
      - +675 / +1 ps
@@ -1970,7 +1973,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - 47 min, 17.7 GB
      - none
    * - ``sfec_ldrr_transpose``
-     - ``make pnr SFEC_TOP=sfec_ldrr_transpose``
+     - ``make layout SFEC_TOP=sfec_ldrr_transpose``
      - 26,672, 3,377 um2
      - +1,421 / +59 ps
      - +1,745 / +4 ps
@@ -1978,7 +1981,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - 1 h 32 min, 8.5 GB
      - none
    * - ``sfec_ldrr_store`` (accumulation store of ``sfec_ldrr``)
-     - ``make pnr SFEC_TOP=sfec_ldrr_store``
+     - ``make layout SFEC_TOP=sfec_ldrr_store``
      - 30,014 and 48 macros, 16,674 um2
      - +96 / +76 ps
      - +530 / +12 ps
@@ -1986,7 +1989,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - 1 h 2 min, 17.4 GB
      - none
    * - ``sfec_ldrr_align``
-     - ``make pnr SFEC_TOP=sfec_ldrr_align``
+     - ``make layout SFEC_TOP=sfec_ldrr_align``
      - 15,729, 1,711 um2
      - +911 / +59 ps
      - +1,039 / +4 ps
@@ -1994,7 +1997,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - 54 min, 8.1 GB
      - none
    * - ``sfec_ldrr_readout``
-     - ``make pnr SFEC_TOP=sfec_ldrr_readout``
+     - ``make layout SFEC_TOP=sfec_ldrr_readout``
      - 15,939, 1,854 um2
      - +917 / +58 ps
      - +1,045 / +4 ps
@@ -2003,7 +2006,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - none
    * - ``sfec_ldrr`` without its four pieces (fetch, set-up, walk, accumulation,
        queues, half control), LLR beat buffer in groups
-     - ``make pnr SFEC_TOP=sfec_ldrr SFEC_CUT="sfec_ldrr_transpose sfec_ldrr_store
+     - ``make layout SFEC_TOP=sfec_ldrr SFEC_CUT="sfec_ldrr_transpose sfec_ldrr_store
        sfec_ldrr_align sfec_ldrr_readout" HOLD_SLACK_MARGIN=10``
      - 48,262 and 6 macros, 8,031 um2
      - +626 / +67 ps
@@ -2013,7 +2016,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - ``HOLD_SLACK_MARGIN=10``, because earlier layouts missed BC hold by 1.7 ps and
        2.4 ps on a flop-to-flop path through clock skew
    * - ``sfec_harq_merge``
-     - ``make pnr SFEC_TOP=sfec_harq_merge SETUP_SLACK_MARGIN=150``
+     - ``make layout SFEC_TOP=sfec_harq_merge SETUP_SLACK_MARGIN=150``
      - 36,259, 4,427 um2
      - +48 / +60 ps
      - +658 / +4 ps
@@ -2021,7 +2024,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - 1 h 24 min, 13.6 GB
      - ``SETUP_SLACK_MARGIN=150``, because the first layout missed WC setup by 39.1 ps
    * - ``sfec_harq_track`` (interlock tracker of ``sfec_harq``)
-     - ``make pnr SFEC_TOP=sfec_harq_track``
+     - ``make layout SFEC_TOP=sfec_harq_track``
      - 22,239, 2,903 um2
      - +1,021 / +59 ps
      - +1,094 / +4 ps
@@ -2029,7 +2032,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - 48 min, 7.7 GB
      - none
    * - ``sfec_harq_writer`` without its beat buffer
-     - ``make pnr SFEC_TOP=sfec_harq_writer SFEC_CUT=u_buffer``
+     - ``make layout SFEC_TOP=sfec_harq_writer SFEC_CUT=u_buffer``
      - 7,466, 947 um2
      - +580 / +60 ps
      - +898 / +4 ps
@@ -2038,7 +2041,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - none
    * - beat buffer of ``sfec_harq_writer`` at one eighth of its width, 64 bits by
        1,024 beats
-     - ``make pnr SFEC_TOP=sfec_ram_fifo SFEC_PARAMETERS="Width 64 Depth 1024
+     - ``make layout SFEC_TOP=sfec_ram_fifo SFEC_PARAMETERS="Width 64 Depth 1024
        GroupWidth 64 GroupDepth 512 WriteBehind 1"``
      - 5,043 and 8 macros, 2,784 um2
      - +525 / +56 ps
@@ -2047,7 +2050,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - 16 min, 3.6 GB
      - none
    * - ``sfec_harq`` without the merge, track and writer (front, reader)
-     - ``make pnr SFEC_TOP=sfec_harq SFEC_CUT="sfec_harq_merge sfec_harq_track
+     - ``make layout SFEC_TOP=sfec_harq SFEC_CUT="sfec_harq_merge sfec_harq_track
        sfec_harq_writer" CORE_UTILIZATION=25 PLACE_PINS_ARGS="-min_distance 2
        -min_distance_in_tracks"``
      - 36,619 and 16 macros, 9,144 um2
@@ -2059,7 +2062,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
        tracks apart, because of a M5 spacing violation between the clock pin and a
        neighbouring port pin
    * - ``sfec_ldctl_engine`` at 32 lanes (one engine controller, two alike)
-     - ``make pnr SFEC_TOP=sfec_ldctl_engine SFEC_PARAMETERS="Lanes 32"``
+     - ``make layout SFEC_TOP=sfec_ldctl_engine SFEC_PARAMETERS="Lanes 32"``
      - 34,444, 4,370 um2
      - +889 / +55 ps
      - +1,021 / +2 ps
@@ -2067,7 +2070,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - 1 h 6 min, 11.5 GB
      - none
    * - ``sfec_ldctl`` at 32 lanes without ``sfec_ldctl_engine`` (dispatch)
-     - ``make pnr SFEC_TOP=sfec_ldctl SFEC_LANES=32 SFEC_CUT=sfec_ldctl_engine
+     - ``make layout SFEC_TOP=sfec_ldctl SFEC_LANES=32 SFEC_CUT=sfec_ldctl_engine
        CORE_UTILIZATION=25``
      - 5,950, 746 um2
      - +627.2 / +61.7 ps
@@ -2077,7 +2080,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - ``CORE_UTILIZATION=25``, because its 4,287 ports outnumber the pin positions at
        40%
    * - ``sfec_ldcore``, 32 lanes
-     - ``make pnr SFEC_TOP=sfec_ldcore SFEC_LANES=32``
+     - ``make layout SFEC_TOP=sfec_ldcore SFEC_LANES=32``
      - 51,608 and 30 macros, 14,225 um2
      - +456 / +53 ps
      - +501 / +1 ps
@@ -2085,7 +2088,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - 1 h 12 min, 19.6 GB
      - none
    * - ``sfec_ldenc_code`` without its shifter
-     - ``make pnr SFEC_TOP=sfec_ldenc_code SFEC_CUT=sfec_ldcore_shifter``
+     - ``make layout SFEC_TOP=sfec_ldenc_code SFEC_CUT=sfec_ldcore_shifter``
      - 36,418, 4,652 um2
      - +616 / +59 ps
      - +904 / +3 ps
@@ -2093,7 +2096,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - 41 min, 13.2 GB
      - none
    * - ``sfec_ldcore_shifter``, one bit wide (shifter of ``sfec_ldenc_code``)
-     - ``make pnr SFEC_TOP=sfec_ldcore_shifter SFEC_PARAMETERS="Width 1"``
+     - ``make layout SFEC_TOP=sfec_ldcore_shifter SFEC_PARAMETERS="Width 1"``
      - 19,067, 2,185 um2
      - +1,277 / +129 ps
      - +1,700 / +40 ps
@@ -2101,7 +2104,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - 36 min, 6.6 GB
      - none
    * - ``sfec_ldenc_out``
-     - ``make pnr SFEC_TOP=sfec_ldenc_out PLACE_PINS_ARGS="-min_distance 2
+     - ``make layout SFEC_TOP=sfec_ldenc_out PLACE_PINS_ARGS="-min_distance 2
        -min_distance_in_tracks"``
      - 22,533, 3,032 um2
      - +920 / +58 ps
@@ -2111,7 +2114,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - pins two tracks apart, because the first layout left a M5 spacing violation
        between the clock pin and each neighbouring port pin
    * - ``sfec_ldenc_load``
-     - ``make pnr SFEC_TOP=sfec_ldenc_load``
+     - ``make layout SFEC_TOP=sfec_ldenc_load``
      - 16,033, 1,854 um2
      - +725 / +58 ps
      - +1,030 / +3 ps
@@ -2120,7 +2123,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - none
    * - ``sfec_ldenc`` without the code, output and load (serializer, writer, banks and
        linear buffers), linear buffers and beat FIFO in RAM groups
-     - ``make pnr SFEC_TOP=sfec_ldenc SFEC_CUT="sfec_ldenc_code sfec_ldenc_out
+     - ``make layout SFEC_TOP=sfec_ldenc SFEC_CUT="sfec_ldenc_code sfec_ldenc_out
        sfec_ldenc_load"``
      - 42,534 and 36 macros, 13,319 um2
      - +339 / +60 ps
@@ -2129,7 +2132,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - 44 min, 18.5 GB
      - none
    * - ``sfec_polar_build`` at the sizes of ``sfec_pfront``
-     - ``make pnr SFEC_TOP=sfec_polar_build``
+     - ``make layout SFEC_TOP=sfec_polar_build``
      - 43,297, 5,143 um2
      - +1,051 / +58 ps
      - +1,781 / +4 ps
@@ -2137,7 +2140,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - 1 h 35 min, 16.5 GB
      - none
    * - ``sfec_pfront_recover`` without its column table
-     - ``make pnr SFEC_TOP=sfec_pfront_recover SFEC_CUT=u_columns``
+     - ``make layout SFEC_TOP=sfec_pfront_recover SFEC_CUT=u_columns``
      - 50,577, 6,268 um2
      - +292 / +59 ps
      - +752 / +3 ps
@@ -2145,7 +2148,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - 1 h 0 min, 14.9 GB
      - none
    * - ``sfec_ram_1r1w``, 15 bits by 256 (column table of ``sfec_pfront_recover``)
-     - ``make pnr SFEC_TOP=sfec_ram_1r1w SFEC_PARAMETERS="Width 15 Depth 256"``
+     - ``make layout SFEC_TOP=sfec_ram_1r1w SFEC_PARAMETERS="Width 15 Depth 256"``
      - 24,736, 3,222 um2
      - +1,162 / +70 ps
      - +1,576 / +8 ps
@@ -2154,7 +2157,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - none
    * - ``sfec_pfront`` without the build and the recovery (fetch, output, queues, job
        control), polar LLR store in a single-port group
-     - ``make pnr SFEC_TOP=sfec_pfront SFEC_CUT="sfec_polar_build
+     - ``make layout SFEC_TOP=sfec_pfront SFEC_CUT="sfec_polar_build
        sfec_pfront_recover"``
      - 36,078 and 4 macros, 15,672 um2
      - +447 / +56 ps
@@ -2164,7 +2167,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - none
    * - ``sfec_pscl_llr_path`` at 16 lanes and N up to 256 (lanes of one path, eight
        alike)
-     - ``make pnr SFEC_TOP=sfec_pscl_llr_path SFEC_PARAMETERS="Lanes 16 MaxLog2N 8"``
+     - ``make layout SFEC_TOP=sfec_pscl_llr_path SFEC_PARAMETERS="Lanes 16 MaxLog2N 8"``
      - 13,625, 1,470 um2
      - +381.7 / +60.1 ps
      - +1,241.2 / +4.4 ps
@@ -2172,7 +2175,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - 53 min, 4.9 GB
      - none
    * - ``sfec_pscl_llr`` whole at 8 lanes and N up to 256
-     - ``make pnr SFEC_TOP=sfec_pscl_llr SFEC_PARAMETERS="Lanes 8 MaxLog2N 8"``
+     - ``make layout SFEC_TOP=sfec_pscl_llr SFEC_PARAMETERS="Lanes 8 MaxLog2N 8"``
      - 54,194 and 10 macros, 7,482 um2
      - +134 / +60 ps
      - +1,135 / +4 ps
@@ -2180,7 +2183,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - 1 h 2 min, 19.7 GB
      - none
    * - ``sfec_pscl_paths`` at 16 lanes and N up to 256 without its sorter
-     - ``make pnr SFEC_TOP=sfec_pscl_paths SFEC_PARAMETERS="Lanes 16 MaxLog2N 8"
+     - ``make layout SFEC_TOP=sfec_pscl_paths SFEC_PARAMETERS="Lanes 16 MaxLog2N 8"
        SFEC_CUT=sfec_pscl_sort``
      - 37,166, 3,972 um2
      - +120 / +60 ps
@@ -2189,7 +2192,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - 41 min, 13.1 GB
      - none
    * - ``sfec_pscl_sort`` (the sorter of ``sfec_pscl``)
-     - ``make pnr SFEC_TOP=sfec_pscl_sort``
+     - ``make layout SFEC_TOP=sfec_pscl_sort``
      - 11,974, 1,391 um2
      - +436 / +63 ps
      - +1,282 / +5 ps
@@ -2197,7 +2200,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - 1 h 4 min, 4.2 GB
      - none
    * - ``sfec_pscl_beta`` at 16 lanes and N up to 256
-     - ``make pnr SFEC_TOP=sfec_pscl_beta SFEC_PARAMETERS="Lanes 16 MaxLog2N 8"``
+     - ``make layout SFEC_TOP=sfec_pscl_beta SFEC_PARAMETERS="Lanes 16 MaxLog2N 8"``
      - 36,219, 4,035 um2
      - +752 / +59 ps
      - +1,469 / +4 ps
@@ -2205,7 +2208,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - 37 min, 13.0 GB
      - none
    * - ``sfec_pscl_load`` at 16 lanes and N up to 256
-     - ``make pnr SFEC_TOP=sfec_pscl_load SFEC_PARAMETERS="Lanes 16 MaxLog2N 8"``
+     - ``make layout SFEC_TOP=sfec_pscl_load SFEC_PARAMETERS="Lanes 16 MaxLog2N 8"``
      - 30,348, 4,064 um2
      - +218 / +59 ps
      - +694 / +4 ps
@@ -2213,7 +2216,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - 49 min, 9.3 GB
      - none
    * - ``sfec_pscl_order`` at 16 lanes
-     - ``make pnr SFEC_TOP=sfec_pscl_order SFEC_PARAMETERS="Lanes 16"``
+     - ``make layout SFEC_TOP=sfec_pscl_order SFEC_PARAMETERS="Lanes 16"``
      - 15,552, 1,885 um2
      - +444 / +58 ps
      - +1,772 / +3 ps
@@ -2222,7 +2225,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - none
    * - ``sfec_pscl`` at 16 lanes and N up to 256 without its five pieces (walk,
        result)
-     - ``make pnr SFEC_TOP=sfec_pscl SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8
+     - ``make layout SFEC_TOP=sfec_pscl SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8
        SFEC_CUT="sfec_pscl_llr sfec_pscl_paths sfec_pscl_beta sfec_pscl_load
        sfec_pscl_order" CORE_UTILIZATION=20``
      - 28,026, 3,521 um2
@@ -2233,7 +2236,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - ``CORE_UTILIZATION=20``, because its 11,126 ports outnumber the 8,196 pin
        positions at 40%
    * - ``sfec_polar_build`` at the sizes of ``sfec_penc``
-     - ``make pnr SFEC_TOP=sfec_polar_build SFEC_PARAMETERS="MaxLog2N 9 Lanes 16"
+     - ``make layout SFEC_TOP=sfec_polar_build SFEC_PARAMETERS="MaxLog2N 9 Lanes 16"
        HOLD_SLACK_MARGIN=10``
      - 40,973, 4,779 um2
      - +508 / +60 ps
@@ -2242,7 +2245,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - 1 h 25 min, 23.8 GB
      - ``HOLD_SLACK_MARGIN=10``, because the first layout missed BC hold by 0.9 ps
    * - ``sfec_penc_code`` without ``sfec_polar_build``
-     - ``make pnr SFEC_TOP=sfec_penc_code SFEC_CUT=sfec_polar_build``
+     - ``make layout SFEC_TOP=sfec_penc_code SFEC_CUT=sfec_polar_build``
      - 40,773, 4,741 um2
      - +143 / +60 ps
      - +1,020 / +3 ps
@@ -2250,7 +2253,7 @@ setting that the layout needed beyond ``syn/config.mk``, with its reason.
      - 41 min, 13.8 GB
      - none
    * - ``sfec_penc`` without ``sfec_penc_code`` (job control, result writer)
-     - ``make pnr SFEC_TOP=sfec_penc SFEC_CUT=sfec_penc_code``
+     - ``make layout SFEC_TOP=sfec_penc SFEC_CUT=sfec_penc_code``
      - 5,568, 554 um2
      - +998.8 / +59.3 ps
      - +1,078.8 / +3.9 ps
@@ -2299,7 +2302,7 @@ stopped in clock-tree synthesis at the resizer's buffer limit of 20% and ran cle
 at 100%, so detailed routing took up to 8.8 ps of the 5 ps that the repair aims over
 zero. The later layouts therefore aim 10 ps over zero, and 15 ps where release 1.0
 took 10 ps, as did the second layout of ``sfec_dma_read``. These later layouts ran the
-flow commands of ``make pnr`` (as ``make -n pnr`` prints them) in parts, to global
+flow commands of ``make layout`` (as ``make -n layout`` prints them) in parts, to global
 routing with two threads and from there with the thread count of the last column (the
 last ones to detailed routing with it, and on with two), so that no two detailed
 routings that together need more than the machine's memory ran at once. Their time
@@ -2599,7 +2602,7 @@ process.
      - 17 min, 2.7 GB
      - none
 
-The rows without a thread count ran ``make pnr`` whole with ``SFEC_CORES`` of 2 or 4,
+The rows without a thread count ran ``make layout`` whole with ``SFEC_CORES`` of 2 or 4,
 beside other layouts and simulations.
 
 The dispatch of ``sfec_ldctl`` stopped in clock-tree synthesis at the buffer limit of

@@ -21,7 +21,8 @@ def stage_file(folder, kind, name):
     matches = sorted(folder.glob(f"{kind}/asap7/*/base/{name}"))
     if len(matches) != 1:
         logs = sorted(path.name for path in folder.glob("logs/asap7/*/base/*.log"))
-        raise ReportError(f"{folder.name}: {kind}/{name} missing, last log {logs[-1]}")
+        last = f"last log {logs[-1]}" if logs else "no logs"
+        raise ReportError(f"{folder.name}: {kind}/{name} missing, {last}")
     return matches[0]
 
 
@@ -83,22 +84,16 @@ def unit_row(folder):
     return row, clean
 
 
-parser = argparse.ArgumentParser(description="Layout results of every unit laid out")
-parser.add_argument("synth_dir", type=pathlib.Path)
+parser = argparse.ArgumentParser(description="Layout results of the given build folders")
+parser.add_argument("folders", type=pathlib.Path, nargs="+")
 args = parser.parse_args()
-
-# A folder holds a layout once the flow has passed floorplanning.
-folders = sorted(path.parent.parent.parent.parent.parent
-                 for path in args.synth_dir.glob("*/logs/asap7/*/base/2_1_floorplan.log"))
-if not folders:
-    sys.exit(f"no layouts under {args.synth_dir}")
 
 header = ["unit", "size", "cells", "macros", "area (um2)", "routed", "DRC"] + [
     f"{corner} {check} worst / TNS (ps)" for corner in ("WC", "BC") for check in ("setup", "hold")]
 rows = []
 errors = []
 unclean = []
-for folder in folders:
+for folder in args.folders:
     try:
         row, clean = unit_row(folder)
     except (ReportError, ValueError) as error:

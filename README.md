@@ -68,8 +68,8 @@ packages and ccache and runs `make ci`: every simulation model built once with
 coverage, lint, elaboration, the formal jobs, every test and every planted fault, and
 the coverage merge. Failing tests would be listed in `dv/known_failures.txt` (empty).
 `make test-<name>` runs one test. Run by hand: `make coverage`, `formal`, `mutants`,
-`bler`, `bler-precise`, `bler-polar`, `synth`, `pnr`, `pnr-report`, `gate-test`,
-`gate-reset` and `gate-rtl`.
+`bler`, `bler-precise`, `bler-polar`, `synth`, `pnr`, `pnr-<piece>`, `layout`,
+`pnr-report`, `gate-test`, `gate-reset` and `gate-rtl`.
 
 ## Measured results
 
@@ -107,7 +107,10 @@ they still hold.
 A layout is clean with every net routed, no router DRC violation and no negative setup
 or hold slack at the WC and BC corners. Every layout runs from the one `syn/config.mk`
 and `syn/constraint.sdc`, the large units in pieces and `sfec_ldcore`, `sfec_ldctl` and
-`sfec_pscl` at reduced sizes (design notes, Layout pieces). Release 1.0's layouts ran
+`sfec_pscl` at reduced sizes (design notes, Layout pieces). `make pnr` lays out all 39
+pieces one after another, each with the settings that `syn/pieces.mk` gives it, and
+fails unless every one is clean. `make pnr-<piece>` lays out one piece, named after its
+build folder. Release 1.0's layouts ran
 under the earlier port minimum delays of that file (500 ps at inputs and 20 ps at
 outputs, from the clock port). The pieces marked "this tree" ran under the present ones,
 which count from the clock's arrival at the unit's flops (design notes, Synthesis and
