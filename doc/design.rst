@@ -1190,9 +1190,12 @@ store and the two codeword banks of the LDPC encoder are ``sfec_ram_1p`` instanc
 fakeram7 macros, because their writes and reads never overlap. The polar LLR store is
 built as ``sfec_ram_1p_group``, which registers every macro input on the falling edge
 beside the tiles as ``sfec_ram_1r1w_group`` does (Group RAMs under ``sfec_ldcore``).
-The codeword banks are not, because their enable comes from the serializer's column
-walk and would keep only +207.5 ps of its half cycle before placement (``make synth
-SFEC_TOP=sfec_ldenc`` with the banks in groups). The two linear buffers of the encoder
+The codeword banks register only their write data on the falling edge. Their enable
+and column stay on the rising edge, because the enable comes from the serializer's
+column walk and would keep only +207.5 ps of its half cycle before placement (``make
+synth SFEC_TOP=sfec_ldenc`` with the banks in groups). The clock tree reached the bank
+tiles up to about 120 ps after the unit's flops at BC, so writing the data from the
+rising edge needed hold buffers on each of its 768 bits. The two linear buffers of the encoder
 are each one ``sfec_ram_1r1w_grouped`` group of four tiles, and its writer's beat FIFO
 has four groups of four tiles. The serializer decides its writes in the cycle it makes
 them, so they are held for a cycle in a write register ahead of the groups. The output
@@ -2449,14 +2452,14 @@ process.
      - 3,809
      - 1 h 7 min, 11.3 GB
      - ``HOLD_SLACK_MARGIN=10``; 4 threads
-   * - ``sfec_ldctl`` at 32 lanes without ``sfec_ldctl_engine`` (dispatch), not clean
-     - 8,658, 949 um2
-     - +608 / +18 ps
-     - +907 / −1.3 ps
+   * - ``sfec_ldctl`` at 32 lanes without ``sfec_ldctl_engine`` (dispatch)
+     - 9,998, 1,047 um2
+     - +638.3 / +19.0 ps
+     - +920.5 / +2.4 ps
      - 0
-     - 3,331
-     - 18 min, 3.3 GB
-     - ``HOLD_BUFFER_PERCENT=100``
+     - 4,671
+     - 22 min, 4.0 GB
+     - ``HOLD_BUFFER_PERCENT=100``, ``HOLD_SLACK_MARGIN=10``; 4 threads
    * - ``sfec_ldcore`` at 32 lanes
      - 57,486 and 30 macros, 14,907 um2
      - +432.1 / +51.9 ps
@@ -2606,9 +2609,10 @@ The rows without a thread count ran ``make layout`` whole with ``SFEC_CORES`` of
 beside other layouts and simulations.
 
 The dispatch of ``sfec_ldctl`` stopped in clock-tree synthesis at the buffer limit of
-20% (1,066 hold buffers) and at 60% (3,197), and at 100% of its instances it routed
-without DRC violations but misses BC hold by 1.3 ps (−2.4 ps in all). That is its third
-attempt, and its figure is recorded as a miss. The first layout of ``sfec_dma_read``
+20% (1,066 hold buffers) and at 60% (3,197). At 100% of its instances it routed
+without DRC violations but missed BC hold by 1.3 ps with the repair aiming 5 ps over
+zero. Aiming 15 ps, the repair reached the limit on an input register that it could not
+raise above +10.1 ps, and aiming 10 ps the layout is clean. The first layout of ``sfec_dma_read``
 under the present budgets routed without DRC violations and missed BC hold by 3.8 ps,
 −18.4 ps in all, on registers of the R data from the ``r_data`` input port, which
 needed 37.3 ps of clock skew, 50 ps of uncertainty and 9.5 ps of hold time; with the

@@ -39,9 +39,9 @@ PIECE.sfec_harq_no_harq_merge-harq_track-harq_writer := SFEC_TOP=sfec_harq \
 # LDPC CONTROL AND ENGINE
 PIECE.sfec_ldctl_engine_Lanes_32 := SFEC_TOP=sfec_ldctl_engine SFEC_PARAMETERS="Lanes 32" HOLD_SLACK_MARGIN=10
 # The dispatch's 4,287 ports outnumber the pin positions at 40%, and its hold repair needs
-# buffers for 38% of its instances.
+# buffers for about 90% of its instances.
 PIECE.sfec_ldctl_32_no_ldctl_engine := SFEC_TOP=sfec_ldctl SFEC_LANES=32 SFEC_CUT=sfec_ldctl_engine \
-  CORE_UTILIZATION=25 HOLD_BUFFER_PERCENT=100 HOLD_SLACK_MARGIN=15
+  CORE_UTILIZATION=25 HOLD_BUFFER_PERCENT=100 HOLD_SLACK_MARGIN=10
 PIECE.sfec_ldcore_32 := SFEC_TOP=sfec_ldcore SFEC_LANES=32 HOLD_SLACK_MARGIN=10
 
 # LDPC ENCODER
