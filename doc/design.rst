@@ -1493,9 +1493,10 @@ Synthesis and timing. The worst slack is taken after the electrical repair of
      - 178,231
      - +226.2 ps
      - ``make synth SFEC_TOP=sfec_ldcore``
-   * - ``sfec_ldenc``, with the linear buffers and the beat FIFO in RAM groups
-     - 123,398
-     - 23,488
+   * - ``sfec_ldenc``, with the linear buffers and the beat FIFO in RAM groups and the
+       codeword banks' write data on the falling edge
+     - 124,216
+     - 23,778
      - +116.1 ps (``rst_n`` to a falling-edge enable)
      - ``make synth SFEC_TOP=sfec_ldenc``
    * - ``sfec_pfront``, with the polar LLR store in a RAM group

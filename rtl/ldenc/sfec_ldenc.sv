@@ -170,6 +170,7 @@ module sfec_ldenc
     logic                      we;
     logic [EncColumnWidth-1:0] column;
     logic [      NumLanes-1:0] wdata;
+    logic [      NumLanes-1:0] wdata_q;
 
     always_comb begin
       if (code_busy_q && code_ptr_q == BankIndex) begin
@@ -190,6 +191,13 @@ module sfec_ldenc
       end
     end
 
+    // Write data is registered on the falling edge beside the tiles, as in the RAM groups,
+    // so the half cycle covers their late clock at the hold check. The enable and column
+    // keep the rising edge, because their selection leaves too little of a half cycle.
+    always_ff @(negedge clk) begin
+      wdata_q <= wdata;
+    end
+
     sfec_ram_1p #(
         .Width(NumLanes),
         .Depth(EncColumns)
@@ -198,7 +206,7 @@ module sfec_ldenc
         .en   (en),
         .we   (we),
         .addr (column),
-        .wdata(wdata),
+        .wdata(wdata_q),
         .rdata(bank_rdata[bank])
     );
   end

@@ -30,7 +30,9 @@ module sfec_ldenc_chk
     input logic [            1:0] held_write,      // odd and even write registers
     input logic [HalfAddrWidth:0] held_even_addr,
     input logic [HalfAddrWidth:0] held_odd_addr,
-    input logic                   response_ready
+    input logic                   response_ready,
+    input logic                   bank0_held,      // falling-edge write data still current
+    input logic                   bank1_held
 );
 
   localparam int unsigned CountWidth = 16;
@@ -87,6 +89,12 @@ module sfec_ldenc_chk
       (!held_write[1] || !linear_full[held_odd_upper]))
   else $error("a linear buffer was handed to the output stage with a write still held");
 
+  // The falling-edge write data of a bank must still be current at the rising edge that
+  // writes it.
+  a_bank_write_held :
+  assert property (@(posedge clk) disable iff (!rst_n) bank0_held && bank1_held)
+  else $error("codeword bank write data changed after the falling edge");
+
   a_response_room :
   assert property (@(posedge clk) disable iff (!rst_n) b_valid |-> response_ready)
   else $error("a B response found the response queue full");
@@ -136,7 +144,9 @@ bind sfec_ldenc sfec_ldenc_chk u_ldenc_chk (
     .held_write    ({odd_write_q.enable, even_write_q.enable}),
     .held_even_addr(even_write_q.address),
     .held_odd_addr (odd_write_q.address),
-    .response_ready(u_wr.response_ready)
+    .response_ready(u_wr.response_ready),
+    .bank0_held    (!(g_bank[0].en && g_bank[0].we) || g_bank[0].wdata_q == g_bank[0].wdata),
+    .bank1_held    (!(g_bank[1].en && g_bank[1].we) || g_bank[1].wdata_q == g_bank[1].wdata)
 );
 
 bind sfec_ldenc sfec_dma_client_wr_chk u_coded_wr_chk (
