@@ -2437,14 +2437,14 @@ process.
      - 442
      - 20 min, 3.0 GB
      - none
-   * - ``sfec_harq`` without the merge, track and writer, not clean
-     - 44,302 and 16 macros, 9,575 um2
-     - +325.7 / +9.5 ps
-     - +454.0 / −3.1 ps
+   * - ``sfec_harq`` without the merge, track and writer
+     - 49,461 and 16 macros, 9,951 um2
+     - +322.3 / +16.6 ps
+     - +447.4 / +10.2 ps
      - 0
-     - 7,009
-     - 56 min, 20.5 GB
-     - ``MACRO_PLACE_HALO="6 6"``, ``HOLD_SLACK_MARGIN=10``; 6 threads
+     - 12,168
+     - 1 h 50 min, 21.1 GB
+     - ``MACRO_PLACE_HALO="6 6"``, ``HOLD_SLACK_MARGIN=20``; 6 threads
    * - ``sfec_ldctl_engine`` at 32 lanes
      - 36,692, 4,512 um2
      - +852.9 / +21.4 ps
@@ -2623,9 +2623,10 @@ The rest of ``sfec_harq`` first stopped in global routing with 5,965 overflow le
 after 30 extra iterations, nearly all in the 40 um beside the die's left edge, where
 the macro placer had set ten of the 16 tiles 4 um apart and 2 um from the pins. With
 halos of 6 um (``MACRO_PLACE_HALO="6 6"``) its second attempt routed without DRC
-violations and misses BC hold by 3.1 ps (−7.2 ps in all) on paths from the ``cb_next``
-command input to the command queue's registers, which have one hold buffer each. Its
-figure is recorded as a miss.
+violations but missed BC hold by 3.1 ps (−7.2 ps in all) on paths from the ``cb_next``
+command input to the command queue's registers, as detailed routing took 13 ps of the
+10 ps that the repair aimed over zero. With the repair aiming 20 ps over zero the third
+is clean.
 
 The rest of ``sfec_ldenc`` stopped in clock-tree synthesis at its first attempt. Its
 codeword banks take their write data straight from the ``u_code.bank_wdata`` input
