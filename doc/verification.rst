@@ -796,10 +796,10 @@ order) of ``sfec_chk_ring_order``.
        of its column, no load into the bank being decoded, engine controls known
    * - ``sfec_ldenc_chk``
      - output valids low from the cycle after a reset cycle, the loader, parity stage
-       and serializer never on one
-       codeword bank, a linear buffer written only while empty and read only while
-       full, no write still held ahead of a linear buffer once the output stage has
-       it, room for every B response, one job end per open job
+       and serializer never on one codeword bank, a bank's falling-edge write data
+       still current at its write, a linear buffer written only while empty and read
+       only while full, no write still held ahead of a linear buffer once the output
+       stage has it, room for every B response, one job end per open job
    * - ``sfec_pscl_chk``
      - stream handshakes, ``in_last`` and ``out_last`` on the last beat, one header per
        codeword, sizes in range, a path count of 1, 2, 4 or 8, live paths pointing only
