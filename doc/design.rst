@@ -2413,6 +2413,14 @@ process.
      - 13,387
      - 1 h 13 min, 18.2 GB
      - ``HOLD_SLACK_MARGIN=15``; 6 threads
+   * - ``sfec_harq_merge``, not clean
+     - 41,114, 4,771 um2
+     - +103.1 / +68.0 ps
+     - +670.3 / −0.5 ps
+     - 0
+     - 6,443
+     - 2 h 36 min, 14.0 GB
+     - ``SETUP_SLACK_MARGIN=150``, ``HOLD_SLACK_MARGIN=10``; 6 threads
    * - ``sfec_harq_track``
      - 23,111, 2,935 um2
      - +1,291.9 / +52.4 ps
@@ -2501,6 +2509,14 @@ process.
      - 1,800
      - 42 min, 7.3 GB
      - ``HOLD_SLACK_MARGIN=10``; 3 threads
+   * - ``sfec_polar_build`` at the sizes of ``sfec_pfront``
+     - 43,694, 5,171 um2
+     - +1,011.8 / +69.0 ps
+     - +1,783.3 / +7.1 ps
+     - 0
+     - 594
+     - 2 h 42 min, 17.5 GB
+     - ``HOLD_SLACK_MARGIN=10``; 6 threads
    * - ``sfec_pfront_recover`` without its column table
      - 51,004, 6,294 um2
      - +167.3 / +67.9 ps
@@ -2618,6 +2634,11 @@ under the present budgets routed without DRC violations and missed BC hold by 3.
 −18.4 ps in all, on registers of the R data from the ``r_data`` input port, which
 needed 37.3 ps of clock skew, 50 ps of uncertainty and 9.5 ps of hold time; with the
 repair aiming 15 ps over zero the second is clean.
+
+``sfec_harq_merge`` routed without DRC violations at its first attempt under the
+present budgets and misses BC hold by 0.5 ps on one endpoint. ``syn/pieces.mk`` has
+its repair aim 15 ps over zero, as for the other pieces whose detailed routing took
+more than 10 ps, and that second attempt was not run for lack of machine time.
 
 The rest of ``sfec_harq`` first stopped in global routing with 5,965 overflow left
 after 30 extra iterations, nearly all in the 40 um beside the die's left edge, where

@@ -24,7 +24,8 @@ PIECE.sfec_ldrr_no_ldrr_transpose-ldrr_store-ldrr_align-ldrr_readout := SFEC_TOP
 
 # HARQ
 # The merge's first layout missed WC setup by 39.1 ps, so its repair aims 150 ps over zero.
-PIECE.sfec_harq_merge := SFEC_TOP=sfec_harq_merge SETUP_SLACK_MARGIN=150 HOLD_SLACK_MARGIN=10
+# Aiming 10 ps over zero for hold, it missed BC hold by 0.5 ps.
+PIECE.sfec_harq_merge := SFEC_TOP=sfec_harq_merge SETUP_SLACK_MARGIN=150 HOLD_SLACK_MARGIN=15
 PIECE.sfec_harq_track := SFEC_TOP=sfec_harq_track HOLD_SLACK_MARGIN=10
 PIECE.sfec_harq_writer_no_u_buffer := SFEC_TOP=sfec_harq_writer SFEC_CUT=u_buffer
 PIECE.sfec_ram_fifo_Width_64_Depth_1024_GroupWidth_64_GroupDepth_512_WriteBehind_1 := \

@@ -131,11 +131,11 @@ status). The other pieces have no layout under the present port budgets.
 | Layout of `sfec_dma`, 2 pieces | clean | clean before the W stream that may lead AW, least setup slack +262 ps, least hold slack +4 ps; this tree: both clean, `sfec_dma_write` +720 ps and +3 ps, `sfec_dma_read` +270.0 ps and +4.7 ps at its second attempt (the first missed BC hold by 3.8 ps) | `make pnr`, design notes (Layouts, Layout status) |
 | Layout of `sfec_tbcrc`, 2 pieces | clean | clean, least setup slack +518 ps, least hold slack +1 ps; this tree: both clean, `sfec_tbcrc_table` +394.6 ps and +6.1 ps, the rest +549.7 ps and +2.1 ps | `make pnr`, design notes (Layouts, Layout status) |
 | Layout of `sfec_ldrr`, 5 pieces | clean | clean, least setup slack +96 ps, least hold slack +4 ps; this tree: all five clean, `sfec_ldrr_transpose` +1,356 ps and +3 ps, `sfec_ldrr_store` +132.2 ps and +3.2 ps, `sfec_ldrr_align` +809.6 ps and +3.5 ps, `sfec_ldrr_readout` +878 ps and +0.0 ps, the rest +574.1 ps and +11.5 ps | `make pnr`, design notes (Layouts, Layout status) |
-| Layout of `sfec_harq`, 5 pieces, the writer's beat buffer at one eighth of its width | clean | clean, least setup slack +48 ps, least hold slack +2 ps; this tree: `sfec_harq_track` clean, +1,291.9 ps and +3.7 ps, the writer without its buffer clean, +788 ps and +3 ps, the beat buffer clean, +471 ps and +2 ps, the rest clean at its third attempt, +322.3 ps and +10.2 ps | `make pnr`, design notes (Layouts, Layout status) |
+| Layout of `sfec_harq`, 5 pieces, the writer's beat buffer at one eighth of its width | clean | clean, least setup slack +48 ps, least hold slack +2 ps; this tree: `sfec_harq_merge` not clean, +103.1 ps setup, BC hold −0.5 ps, `sfec_harq_track` clean, +1,291.9 ps and +3.7 ps, the writer without its buffer clean, +788 ps and +3 ps, the beat buffer clean, +471 ps and +2 ps, the rest clean at its third attempt, +322.3 ps and +10.2 ps | `make pnr`, design notes (Layouts, Layout status) |
 | Layout of `sfec_ldctl`, 2 pieces at 32 lanes | clean | clean on release 1.0, least setup slack +627.2 ps, least hold slack +2 ps; this tree: both clean, `sfec_ldctl_engine` +852.9 ps and +4.8 ps, the dispatch +638.3 ps and +2.4 ps | `make pnr`, design notes (Layouts, Layout status) |
 | Layout of `sfec_ldcore`, whole at 32 lanes | clean | clean on release 1.0, least setup slack +456 ps, least hold slack +1 ps; this tree: clean, +432.1 ps and +2.5 ps | `make pnr`, design notes (Layouts, Layout status) |
 | Layout of `sfec_ldenc`, 5 pieces | clean | clean, least setup slack +339 ps, least hold slack +2 ps; this tree: `sfec_ldenc_code` without its shifter clean, +612.1 ps and +7.5 ps, `sfec_ldcore_shifter` clean, +1,294.4 ps and +5.8 ps, `sfec_ldenc_out` clean, +715.2 ps and +6.3 ps, `sfec_ldenc_load` clean, +753.3 ps and +6.7 ps, the rest stopped in clock-tree synthesis at its first attempt | `make pnr`, design notes (Layouts, Layout status) |
-| Layout of `sfec_pfront`, 4 pieces | clean | clean, least setup slack +292 ps, least hold slack +0.3 ps; this tree: `sfec_pfront_recover` without its column table clean, +167.3 ps and +7.9 ps, the column table (`sfec_ram_1r1w`, 15 bits by 256) clean, +1,003.3 ps and +7.6 ps, the rest without the build and the recovery clean, +414.6 ps and +2.2 ps | `make pnr`, design notes (Layouts, Layout status) |
+| Layout of `sfec_pfront`, 4 pieces | clean | clean, least setup slack +292 ps, least hold slack +0.3 ps; this tree: all four clean, `sfec_polar_build` +1,011.8 ps and +7.1 ps, `sfec_pfront_recover` without its column table +167.3 ps and +7.9 ps, the column table (`sfec_ram_1r1w`, 15 bits by 256) +1,003.3 ps and +7.6 ps, the rest without the build and the recovery +414.6 ps and +2.2 ps | `make pnr`, design notes (Layouts, Layout status) |
 | Layout of `sfec_pscl`, 8 pieces at 16 lanes and N up to 256, `sfec_pscl_llr` at 8 lanes | clean | clean, least setup slack +15 ps, least hold slack +3 ps; this tree: `sfec_pscl_sort` clean, +452 ps and +4 ps, `sfec_pscl_order` clean, +439 ps and +3 ps, `sfec_pscl_llr_path` clean, +306 ps and +4 ps, `sfec_pscl_load` clean, +244.3 ps and +0.8 ps, `sfec_pscl_beta` clean, +728.8 ps and +8.3 ps, `sfec_pscl_paths` without its sorter clean, +109.8 ps and +6.8 ps, `sfec_pscl_llr` at 8 lanes clean, +89.0 ps and +8.0 ps, the rest clean, +55.9 ps and +1.9 ps | `make pnr`, design notes (Layouts, Layout status) |
 | Layout of `sfec_penc`, 3 pieces | clean | clean, least setup slack +143 ps, least hold slack +3 ps; this tree: the rest without `sfec_penc_code` clean, +934 ps and +4 ps, `sfec_penc_code` without `sfec_polar_build` clean, +141.6 ps and +0.8 ps | `make pnr`, design notes (Layouts, Layout status) |
 | Gate-level test on the reduced top's netlist, this tree | test `gate` passes | passed, 7 jobs in 2,191 cycles as on the RTL | `make gate-test` |
