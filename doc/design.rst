@@ -1652,12 +1652,19 @@ Yosys alone on the machine.
 
 The gate-level runs use a reduced top (``Lanes`` 32, ``PsclLanes`` 16,
 ``PsclMaxLog2N`` 8), synthesized by ``make synth SFEC_LANES=32 SFEC_PSCL_LANES=16
-SFEC_PSCL_LOG2N=8``. It maps to 1,181,301 cells and 318 macros in 236,851 um2, in 55
-minutes (Yosys 47 minutes at a peak of 5.4 GB) beside layouts and testbench builds. It
-meets 3.0 ns with +76.3 ps on the same reset path as the full-size top and has
-+488.5 ps on the mapped netlist, on the same path from the host's route queue. Both
-gate-level runs read this netlist (verification notes, Gate-level tests). Release 1.0
-(commit a0e96f6) mapped to 1,172,498 cells with +445.8 ps.
+SFEC_PSCL_LOG2N=8``. With the falling-edge write data of the encoder's codeword banks
+it maps to 1,181,904 cells and 318 macros in 237,123 um2, in 1 hour 44 minutes (Yosys
+1 hour 31 minutes at a peak of 5.4 GB) beside layouts. It meets 3.0 ns with +76.3 ps
+on the same reset path as the full-size top and has +488.5 ps on the mapped netlist,
+on the same path from the host's route queue. Before that change it mapped to
+1,181,301 cells with the same slacks, and both gate-level runs read that netlist
+(verification notes, Gate-level tests). Release 1.0 (commit a0e96f6) mapped to
+1,172,498 cells with +445.8 ps.
+
+The full-size figures above are those of the tree before the codeword banks took
+their write data on the falling edge. The full-size synthesis was not run again after
+that change, for lack of machine time beside the layouts. The unit's own synthesis and
+the reduced top's, which holds the encoder at full size, were.
 
 Flow settings
 ~~~~~~~~~~~~~
@@ -2658,9 +2665,9 @@ repair 80 ps of uncertainty. Hold repair put 22,776 buffers on these paths (wors
 utilization (DPL-0036). A second attempt at ``CORE_UTILIZATION=30`` was not run for
 lack of machine time.
 
-The other 3 pieces of Layouts have no layout under the present port budgets, as the
-machine's time ran out before them: ``sfec_harq_merge`` and ``sfec_polar_build`` at the
-sizes of ``sfec_pfront`` and of ``sfec_penc``.
+``sfec_polar_build`` at the sizes of ``sfec_penc`` has no layout under the present
+port budgets, as the machine's time ran out before it. On release 1.0 its detailed
+routing took 23.8 GB, so it needs the machine alone.
 
 Two earlier ways of cutting the design did not finish detailed
 routing and are kept below. The whole ``sfec_harq_writer`` (30,407 cells after

@@ -8,8 +8,10 @@ commit e8472d6. This tree adds the write-path bypass of the LDPC engines, the fi
 of the orthogonal row pairs of BG1 that release 1.1 is to bring, and a hold before a
 packed group closes on an idle engine. It also offers the W beats of a write burst on the
 memory port without waiting for their AW, as AXI allows, gates only the block's own
-ports with the reset, times the reset in `make synth` and counts the ports' minimum
-delays from the clock tree at each corner. The pairs themselves are not built yet.
+ports with the reset, times the reset in `make synth`, counts the ports' minimum
+delays from the clock tree at each corner and registers the write data of the
+encoder's codeword banks on the falling edge. `make pnr` lays out every layout piece.
+The pairs themselves are not built yet.
 
 Ring 0 decodes LDPC transport blocks through two 384-lane layered decoders with HARQ
 combining, ring 1 encodes them, ring 2 decodes UCI polar codewords with an eight-path
@@ -99,10 +101,12 @@ Release 1.0 is commit e8472d6, whose `rtl/` had not changed since commit 152924d
 release 1.0 run was taken on that `rtl/`, except two layout pieces that predate changes
 leaving their logic unchanged (design notes, Layouts). This tree changes `rtl/` in
 `sfec_ldctl` and `sfec_ldcore` (the write bypass and the dispatch's hold), in the write
-engine of `sfec_dma` (the W stream) and, by the reset gating, in every unit but
-`sfec_ldrr`, `sfec_ldcore` and `sfec_pscl`. The rows and pieces marked "this tree" were
-run on it, and the others are release 1.0's. For the units that this tree leaves alone
-they still hold.
+engine of `sfec_dma` (the W stream), by the reset gating in every unit but
+`sfec_ldrr`, `sfec_ldcore` and `sfec_pscl`, and last in the codeword banks of
+`sfec_ldenc`, which take their write data on the falling edge. The rows and pieces
+marked "this tree" were run on it, and the others are release 1.0's. For the units
+that this tree leaves alone they still hold. The full-size synthesis and the
+gate-level runs predate the last change and were not run again.
 
 A layout is clean with every net routed, no router DRC violation and no negative setup
 or hold slack at the WC and BC corners. Every layout runs from the one `syn/config.mk`
@@ -110,9 +114,10 @@ and `syn/constraint.sdc`, the large units in pieces and `sfec_ldcore`, `sfec_ldc
 `sfec_pscl` at reduced sizes (design notes, Layout pieces). `make pnr` lays out all 39
 pieces one after another, each with the settings that `syn/pieces.mk` gives it, and
 fails unless every one is clean. `make pnr-<piece>` lays out one piece, named after its
-build folder. Release 1.0's layouts ran
-under the earlier port minimum delays of that file (500 ps at inputs and 20 ps at
-outputs, from the clock port). The pieces marked "this tree" ran under the present ones,
+build folder. `make pnr` has not been run whole. Each piece below was laid out on its
+own with the variables and settings that `syn/pieces.mk` gives it, except where Known
+issues says otherwise. Release 1.0's layouts ran under the earlier port minimum delays
+of that file (500 ps at inputs and 20 ps at outputs, from the clock port). The pieces marked "this tree" ran under the present ones,
 which count from the clock's arrival at the unit's flops (design notes, Synthesis and
 timing), with the hold repair's buffer limit raised and, in the later layouts, the
 repair aiming 10 or 15 ps over zero rather than 5 (design notes, Flow settings, Layout
@@ -120,8 +125,8 @@ status). The other pieces have no layout under the present port budgets.
 
 | Check | Requirement | Result | Run |
 | --- | --- | --- | --- |
-| Synthesis of `sfec_top`, 384 lanes, slow corner, before placement, the reset timed, this tree | 3.0 ns | met, +76.3 ps (`rst_n` into a falling-edge read enable of the DMA read buffer), +488.5 ps without `rst_n`, 2,926,258 cells, 1,059 macros. Before the port-only reset gating: missed, −337.6 ps on 1,182 endpoints from `rst_n`. Release 1.0 (commit 8abe525, `rst_n` a false path): met, +445.8 ps | `make synth` |
-| Synthesis of the reduced top, the reset timed, this tree | 3.0 ns | met, +76.3 ps, +488.5 ps without `rst_n`, 1,181,301 cells, 318 macros | `make synth SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` |
+| Synthesis of `sfec_top`, 384 lanes, slow corner, before placement, the reset timed, this tree before the encoder's falling-edge bank data | 3.0 ns | met, +76.3 ps (`rst_n` into a falling-edge read enable of the DMA read buffer), +488.5 ps without `rst_n`, 2,926,258 cells, 1,059 macros. Before the port-only reset gating: missed, −337.6 ps on 1,182 endpoints from `rst_n`. Release 1.0 (commit 8abe525, `rst_n` a false path): met, +445.8 ps | `make synth` |
+| Synthesis of the reduced top, the reset timed, this tree | 3.0 ns | met, +76.3 ps, +488.5 ps without `rst_n`, 1,181,904 cells, 318 macros | `make synth SFEC_LANES=32 SFEC_PSCL_LANES=16 SFEC_PSCL_LOG2N=8` |
 | Synthesis of `sfec_ldctl`, 384 lanes, with the dispatch's hold and the reset timed, this tree | 3.0 ns | met, +780.7 ps, 192,213 cells | `make synth SFEC_TOP=sfec_ldctl` |
 | Synthesis of `sfec_ldcore`, 384 lanes, with the write bypass, `rst_n` a false path | 3.0 ns | met, +226.2 ps | `make synth SFEC_TOP=sfec_ldcore` |
 | Synthesis of `sfec_dma_write` with W ahead of AW and the reset timed, this tree | 3.0 ns | met, +682.0 ps, 17,330 cells | `make synth SFEC_TOP=sfec_dma_write` |
@@ -138,8 +143,8 @@ status). The other pieces have no layout under the present port budgets.
 | Layout of `sfec_pfront`, 4 pieces | clean | clean, least setup slack +292 ps, least hold slack +0.3 ps; this tree: all four clean, `sfec_polar_build` +1,011.8 ps and +7.1 ps, `sfec_pfront_recover` without its column table +167.3 ps and +7.9 ps, the column table (`sfec_ram_1r1w`, 15 bits by 256) +1,003.3 ps and +7.6 ps, the rest without the build and the recovery +414.6 ps and +2.2 ps | `make pnr`, design notes (Layouts, Layout status) |
 | Layout of `sfec_pscl`, 8 pieces at 16 lanes and N up to 256, `sfec_pscl_llr` at 8 lanes | clean | clean, least setup slack +15 ps, least hold slack +3 ps; this tree: `sfec_pscl_sort` clean, +452 ps and +4 ps, `sfec_pscl_order` clean, +439 ps and +3 ps, `sfec_pscl_llr_path` clean, +306 ps and +4 ps, `sfec_pscl_load` clean, +244.3 ps and +0.8 ps, `sfec_pscl_beta` clean, +728.8 ps and +8.3 ps, `sfec_pscl_paths` without its sorter clean, +109.8 ps and +6.8 ps, `sfec_pscl_llr` at 8 lanes clean, +89.0 ps and +8.0 ps, the rest clean, +55.9 ps and +1.9 ps | `make pnr`, design notes (Layouts, Layout status) |
 | Layout of `sfec_penc`, 3 pieces | clean | clean, least setup slack +143 ps, least hold slack +3 ps; this tree: the rest without `sfec_penc_code` clean, +934 ps and +4 ps, `sfec_penc_code` without `sfec_polar_build` clean, +141.6 ps and +0.8 ps | `make pnr`, design notes (Layouts, Layout status) |
-| Gate-level test on the reduced top's netlist, this tree | test `gate` passes | passed, 7 jobs in 2,191 cycles as on the RTL | `make gate-test` |
-| Gate-level reset from X on that netlist, this tree | every control output known | all known, ID read after 86 cycles | `make gate-reset` |
+| Gate-level test on the reduced top's netlist, this tree before the encoder's falling-edge bank data | test `gate` passes | passed, 7 jobs in 2,191 cycles as on the RTL | `make gate-test` |
+| Gate-level reset from X on that netlist | every control output known | all known, ID read after 86 cycles | `make gate-reset` |
 | Line and branch coverage, cover points, this tree | 90% each, all | 95.5% of lines (3,020 of 3,162) and 98.6% of branches (2,137 of 2,168), lowest unit `common`, 84.0% and 95.8%; all 41 cover points of the plan | `make coverage-check` in `make ci` |
 | Planted faults M01 to M65 (M55, M56 placed by hand), this tree | caught or equivalent, two waived at most | all caught but M05, M06, M32, M38 (equivalent by eqy), M33, M57, M62 (unobservable by SymbiYosys), M18, M30 (waived) | `make mutant-<id>` in `make ci` |
 | Proofs of host completions, FIFOs, M33, M57, M62, this tree | proof | proved for traces of any length | `make formal-host_cpl`, `formal-fifo`, `formal-m33`, `formal-m57`, `formal-m62` |
@@ -156,7 +161,9 @@ status). The other pieces have no layout under the present port budgets.
 - The full-size top has no gate-level run, as its netlist needs about 32 GB in Icarus (verification notes, Gate-level tests).
 - The worst path of both tops runs from `rst_n` into a falling-edge read enable of the DMA read buffer, with +76.3 ps against a reset input delay of 1,200 ps, and without the reset the buffer's half-cycle read address path has +488.5 ps (design notes, Top-level synthesis).
 - Paths between the layout pieces of a unit, and the HARQ beat buffer's fanout to its 16 groups, are timed only in the unit's synthesis (design notes, Layout pieces).
-- The LDPC encoder's codeword banks have no falling-edge input registers, as in groups their enable keeps only +207.5 ps (design notes, RAMs).
+- The LDPC encoder's codeword banks register only their write data on the falling edge, as their enable would keep only +207.5 ps of a half cycle, so the enables and columns of the banks still need hold buffers against the tiles' later clock (design notes, RAMs).
+- The full-size `make synth` and the gate-level runs on the reduced top were not run again after the codeword banks took their write data on the falling edge, for lack of machine time beside the layouts. `make synth SFEC_TOP=sfec_ldenc` and the reduced top's synthesis were, with unchanged worst paths (design notes, Top-level synthesis).
+- `make pnr` has not been run whole, as its 39 layouts take about 34 hours on this machine. Its pieces ran on their own with fewer threads than its default of `nproc`, and the layouts that predate the clock pin's keep-out placed that pin with the others (design notes, Flow settings, Layout status).
 - The fetch, DMA read and HARQ interlock proofs are bounded, as longer runs gave no result in time (verification notes, Formal proofs).
 - `make formal-harq` reads a plain stand-in for the grouped HARQ beat buffers, as no property reads their data (verification notes, Formal proofs).
 - M33's proof leaves one step argued, and M44 is caught only by an assertion, as it does not show at the ports (verification notes, Planted-fault results).
