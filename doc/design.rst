@@ -2516,6 +2516,15 @@ process.
      - 1,800
      - 42 min, 7.3 GB
      - ``HOLD_SLACK_MARGIN=10``; 3 threads
+   * - ``sfec_ldenc`` without the code, output and load, codeword banks with falling-edge
+       write data
+     - 44,672 and 36 macros, 13,677 um2
+     - +394.2 / +39.8 ps
+     - +466.0 / +0.4 ps
+     - 0
+     - 4,901
+     - 1 h 44 min, 19.3 GB
+     - ``HOLD_SLACK_MARGIN=10``; 6 threads
    * - ``sfec_polar_build`` at the sizes of ``sfec_pfront``
      - 43,694, 5,171 um2
      - +1,011.8 / +69.0 ps
@@ -2657,13 +2666,12 @@ command input to the command queue's registers, as detailed routing took 13 ps o
 is clean.
 
 The rest of ``sfec_ldenc`` stopped in clock-tree synthesis at its first attempt. Its
-codeword banks take their write data straight from the ``u_code.bank_wdata`` input
-port, and the clock reached the tiles' clock pins about 200 ps after the register that
-the minimum input delay refers to, to which the tiles add a hold time of 50 ps and the
-repair 80 ps of uncertainty. Hold repair put 22,776 buffers on these paths (worst
-−272 ps before it), and detailed placement then could not place 7,914 instances at 40%
-utilization (DPL-0036). A second attempt at ``CORE_UTILIZATION=30`` was not run for
-lack of machine time.
+codeword banks then took their write data straight from the ``u_code.bank_wdata`` input
+port, and the clock reached the bank tiles up to about 120 ps after the unit's flops at
+BC (222 to 346 ps, against 252 ps at the register that the minimum input delay refers
+to). Hold repair put 22,776 buffers on these paths, and detailed placement could not
+place 7,914 instances at 40% utilization (DPL-0036). With the write data registered on
+the falling edge (RAMs) the second attempt is clean with 4,901 hold buffers.
 
 ``sfec_polar_build`` at the sizes of ``sfec_penc`` has no layout under the present
 port budgets, as the machine's time ran out before it. On release 1.0 its detailed

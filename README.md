@@ -139,7 +139,7 @@ status). The other pieces have no layout under the present port budgets.
 | Layout of `sfec_harq`, 5 pieces, the writer's beat buffer at one eighth of its width | clean | clean, least setup slack +48 ps, least hold slack +2 ps; this tree: `sfec_harq_merge` not clean, +103.1 ps setup, BC hold −0.5 ps, `sfec_harq_track` clean, +1,291.9 ps and +3.7 ps, the writer without its buffer clean, +788 ps and +3 ps, the beat buffer clean, +471 ps and +2 ps, the rest clean at its third attempt, +322.3 ps and +10.2 ps | `make pnr`, design notes (Layouts, Layout status) |
 | Layout of `sfec_ldctl`, 2 pieces at 32 lanes | clean | clean on release 1.0, least setup slack +627.2 ps, least hold slack +2 ps; this tree: both clean, `sfec_ldctl_engine` +852.9 ps and +4.8 ps, the dispatch +638.3 ps and +2.4 ps | `make pnr`, design notes (Layouts, Layout status) |
 | Layout of `sfec_ldcore`, whole at 32 lanes | clean | clean on release 1.0, least setup slack +456 ps, least hold slack +1 ps; this tree: clean, +432.1 ps and +2.5 ps | `make pnr`, design notes (Layouts, Layout status) |
-| Layout of `sfec_ldenc`, 5 pieces | clean | clean, least setup slack +339 ps, least hold slack +2 ps; this tree: `sfec_ldenc_code` without its shifter clean, +612.1 ps and +7.5 ps, `sfec_ldcore_shifter` clean, +1,294.4 ps and +5.8 ps, `sfec_ldenc_out` clean, +715.2 ps and +6.3 ps, `sfec_ldenc_load` clean, +753.3 ps and +6.7 ps, the rest stopped in clock-tree synthesis at its first attempt | `make pnr`, design notes (Layouts, Layout status) |
+| Layout of `sfec_ldenc`, 5 pieces | clean | clean, least setup slack +339 ps, least hold slack +2 ps; this tree: `sfec_ldenc_code` without its shifter clean, +612.1 ps and +7.5 ps, `sfec_ldcore_shifter` clean, +1,294.4 ps and +5.8 ps, `sfec_ldenc_out` clean, +715.2 ps and +6.3 ps, `sfec_ldenc_load` clean, +753.3 ps and +6.7 ps, the rest with the banks' falling-edge write data clean, +394.2 ps and +0.4 ps | `make pnr`, design notes (Layouts, Layout status) |
 | Layout of `sfec_pfront`, 4 pieces | clean | clean, least setup slack +292 ps, least hold slack +0.3 ps; this tree: all four clean, `sfec_polar_build` +1,011.8 ps and +7.1 ps, `sfec_pfront_recover` without its column table +167.3 ps and +7.9 ps, the column table (`sfec_ram_1r1w`, 15 bits by 256) +1,003.3 ps and +7.6 ps, the rest without the build and the recovery +414.6 ps and +2.2 ps | `make pnr`, design notes (Layouts, Layout status) |
 | Layout of `sfec_pscl`, 8 pieces at 16 lanes and N up to 256, `sfec_pscl_llr` at 8 lanes | clean | clean, least setup slack +15 ps, least hold slack +3 ps; this tree: `sfec_pscl_sort` clean, +452 ps and +4 ps, `sfec_pscl_order` clean, +439 ps and +3 ps, `sfec_pscl_llr_path` clean, +306 ps and +4 ps, `sfec_pscl_load` clean, +244.3 ps and +0.8 ps, `sfec_pscl_beta` clean, +728.8 ps and +8.3 ps, `sfec_pscl_paths` without its sorter clean, +109.8 ps and +6.8 ps, `sfec_pscl_llr` at 8 lanes clean, +89.0 ps and +8.0 ps, the rest clean, +55.9 ps and +1.9 ps | `make pnr`, design notes (Layouts, Layout status) |
 | Layout of `sfec_penc`, 3 pieces | clean | clean, least setup slack +143 ps, least hold slack +3 ps; this tree: the rest without `sfec_penc_code` clean, +934 ps and +4 ps, `sfec_penc_code` without `sfec_polar_build` clean, +141.6 ps and +0.8 ps | `make pnr`, design notes (Layouts, Layout status) |
@@ -154,7 +154,7 @@ status). The other pieces have no layout under the present port budgets.
 ## Known issues
 
 - The orthogonal row pairs of BG1, the rest of release 1.1, are not built, so rows 20 to 45 still issue one circulant a cycle (design review, Review of the orthogonal row pairs).
-- Under the present port minimum delays 33 of the 39 layout pieces are clean on this tree (`sfec_host`, `sfec_tbcrc_enc`, both pieces of `sfec_tbcrc`, both pieces of `sfec_dma`, `sfec_ldcore`, the engine of `sfec_ldctl`, all five of `sfec_ldrr`, three of `sfec_harq`, four of `sfec_ldenc`, three of `sfec_pfront`, all eight of `sfec_pscl` and two of `sfec_penc`). The dispatch of `sfec_ldctl` misses BC hold by 1.3 ps after its third attempt, and the rest of `sfec_harq` by 3.1 ps after its second. The rest of `sfec_ldenc` stopped in clock-tree synthesis at its first attempt, as detailed placement could not place the 22,776 hold buffers on its codeword banks' write data from an input port, and its second was not run. The other 3 pieces have only release 1.0's layouts under the earlier port budgets, and were not run for lack of machine time (Sign-off, design notes, Layout status).
+- Under the present port minimum delays 37 of the 39 layout pieces are clean on this tree, so `make pnr` fails. `sfec_harq_merge` misses BC hold by 0.5 ps at its first attempt, and its second, with the repair aiming 15 ps over zero as `syn/pieces.mk` now gives, was not run. `sfec_polar_build` at the sizes of `sfec_penc` has only release 1.0's layout under the earlier port budgets, as it needs the machine alone and its time ran out (Sign-off, design notes, Layout status).
 - A piece's inputs are taken to change at the clock's arrival with no clock-to-output time, so the hold repair buffers every short input path and feedthrough of a piece (2,198 hold buffers in the 8,762 cells of the HARQ writer without its buffer), which a layout of the whole block would not need, and tiles whose clock pins the tree reaches about 200 ps after the register that the minimum refers to need hundreds of ps of it on their inputs (design notes, Flow settings, Layout status).
 - A write client must give a beat it is asked for within three cycles (`a_w_data_ready` in `sfec_dma_chk`), a bound read from the clients' logic, not proved (design notes, sfec_dma).
 - `sfec_pscl_llr` is laid out whole at 8 processing elements per path only, as at 16 its 22,837 ports without the lanes need a die that did not route in 21.7 GB (design notes, Layout pieces).
