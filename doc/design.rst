@@ -1681,7 +1681,7 @@ separate minimum and maximum delays on every port, and with the settings of
   detailed routing then took about 1 ps from four flop-to-flop paths of ``sfec_host``
   that the repair had left at zero. Two pieces lost up to 7.4 ps of that margin at BC
   and take 10 ps (Layouts). Under the present port budgets detailed routing took up
-  to 10.3 ps, so the later layouts of this tree aim 10 or 15 ps over zero (Layout
+  to 13 ps, so the later layouts of this tree aim 10 to 20 ps over zero (Layout
   status).
 - The hold repair of clock-tree synthesis and global routing may add buffers up to 60%
   of the instances (``HOLD_BUFFER_PERCENT``, ``syn/hold_buffers.tcl``), against the
@@ -2312,7 +2312,8 @@ stopped in clock-tree synthesis at the resizer's buffer limit of 20% and ran cle
 ``sfec_dma_read`` missed BC hold by 3.8 ps and the dispatch of ``sfec_ldctl`` by 1.3 ps
 at 100%, so detailed routing took up to 8.8 ps of the 5 ps that the repair aims over
 zero. The later layouts therefore aim 10 ps over zero, and 15 ps where release 1.0
-took 10 ps, as did the second layout of ``sfec_dma_read``. These later layouts ran the
+took 10 ps, as did the second layout of ``sfec_dma_read``, and 20 ps on the rest of
+``sfec_harq``, whose routing took 13 ps. These later layouts ran the
 flow commands of ``make layout`` (as ``make -n layout`` prints them) in parts, to global
 routing with two threads and from there with the thread count of the last column (the
 last ones to detailed routing with it, and on with two), so that no two detailed

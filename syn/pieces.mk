@@ -2,7 +2,7 @@
 # Each piece is named after its build folder and gives the make variables of its layout and
 # the flow settings it needs beyond syn/config.mk. Most pieces repair hold to 10 ps over zero,
 # because detailed routing took up to 10.3 ps of the 5 ps margin under the present port
-# budgets, and 15 ps where release 1.0 already needed 10.
+# budgets, and 15 or 20 ps where it took more.
 
 # HOST AND DMA
 PIECE.sfec_host := SFEC_TOP=sfec_host HOLD_SLACK_MARGIN=10

@@ -120,7 +120,7 @@ issues says otherwise. Release 1.0's layouts ran under the earlier port minimum 
 of that file (500 ps at inputs and 20 ps at outputs, from the clock port). The pieces marked "this tree" ran under the present ones,
 which count from the clock's arrival at the unit's flops (design notes, Synthesis and
 timing), with the hold repair's buffer limit raised and, in the later layouts, the
-repair aiming 10 or 15 ps over zero rather than 5 (design notes, Flow settings, Layout
+repair aiming 10 to 20 ps over zero rather than 5 (design notes, Flow settings, Layout
 status). The other pieces have no layout under the present port budgets.
 
 | Check | Requirement | Result | Run |
