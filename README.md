@@ -117,11 +117,12 @@ fails unless every one is clean. `make pnr-<piece>` lays out one piece, named af
 build folder. `make pnr` has not been run whole. Each piece below was laid out on its
 own with the variables and settings that `syn/pieces.mk` gives it, except where Known
 issues says otherwise. Release 1.0's layouts ran under the earlier port minimum delays
-of that file (500 ps at inputs and 20 ps at outputs, from the clock port). The pieces marked "this tree" ran under the present ones,
-which count from the clock's arrival at the unit's flops (design notes, Synthesis and
-timing), with the hold repair's buffer limit raised and, in the later layouts, the
-repair aiming 10 to 20 ps over zero rather than 5 (design notes, Flow settings, Layout
-status). The other pieces have no layout under the present port budgets.
+of that file (500 ps at inputs and 20 ps at outputs, from the clock port). The pieces
+marked "this tree" ran under the present ones, which count from the clock's arrival at
+the unit's flops (design notes, Synthesis and timing), with the hold repair's buffer
+limit raised and, in the later layouts, the repair aiming 10 to 20 ps over zero rather
+than 5 (design notes, Flow settings, Layout status). `sfec_polar_build` at the sizes of
+`sfec_penc` has no layout under the present port budgets.
 
 | Check | Requirement | Result | Run |
 | --- | --- | --- | --- |
