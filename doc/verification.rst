@@ -67,6 +67,15 @@ Running the tests
   above, because sharing the machine slows the two cores well below their idle speed.
 - The targets' processor time alone (66.8 minutes for the release, 65.2 now) needs more
   than half an hour on two cores, so CI misses the half-hour aim of the requirements.
+- ``.ci/run`` on a clean clone of commit bd2950f, whose ``rtl/`` and ``dv/`` are those
+  of this tree, on two cores (``taskset -c 0,1``) with an empty home folder took 1 h
+  18 min 48 s, over the 60 minutes that a landing may take. The 1-minute load average
+  was 1.73 at the start, as a layout ran its last two minutes. All 198 targets passed,
+  with 133.5 minutes in the targets, and coverage was 95.5% of lines (3,022 of 3,164),
+  98.6% of branches (2,137 of 2,168) and 41 of 41 cover points. The targets took twice
+  their time at commit b9a5156 below. ``make mutant-M35`` and ``mutant-M36`` took 668
+  and 659 s, but targets that no change since touches slowed as much
+  (``formal-dma_read`` 523 s, ``elab`` 251 s), so the cause is not established.
 - ``.ci/run`` on a clean clone of commit b9a5156 on two cores (``taskset -c 0,1``) of
   the 8-core machine with nothing else running and an empty home folder took 38 min
   59 s. The 1-minute load average was 1.02 at the start, a layout having ended a
