@@ -71,7 +71,7 @@ Running the tests
   of this tree, on two cores (``taskset -c 0,1``) with an empty home folder took 1 h
   18 min 48 s, over the 60 minutes that a landing may take. The 1-minute load average
   was 1.73 at the start, as a layout ran its last two minutes. All 198 targets passed,
-  with 133.5 minutes in the targets, and coverage was 95.5% of lines (3,022 of 3,164),
+  with 133.5 processor-minutes in the targets, and coverage was 95.5% of lines (3,022 of 3,164),
   98.6% of branches (2,137 of 2,168) and 41 of 41 cover points. The targets took twice
   their time at commit b9a5156 below. ``make mutant-M35`` and ``mutant-M36`` took 668
   and 659 s, but targets that no change since touches slowed as much

@@ -150,7 +150,7 @@ than 5 (design notes, Flow settings, Layout status). `sfec_polar_build` at the s
 | Planted faults M01 to M65 (M55, M56 placed by hand), this tree | caught or equivalent, two waived at most | all caught but M05, M06, M32, M38 (equivalent by eqy), M33, M57, M62 (unobservable by SymbiYosys), M18, M30 (waived) | `make mutant-<id>` in `make ci` |
 | Proofs of host completions, FIFOs, M33, M57, M62, this tree | proof | proved for traces of any length | `make formal-host_cpl`, `formal-fifo`, `formal-m33`, `formal-m57`, `formal-m62` |
 | Proofs of fetch, DMA read order, HARQ interlock, this tree | proof | bounded, 16, 14 and 12 cycles from reset | `make formal-host_fetch`, `formal-dma_read`, `formal-harq` |
-| CI on a clean clone, two cores, this tree | half an hour (aim), 60 minutes at most | missed: 1 h 18 min 48 s, 198 of 198 targets passed, 133.5 minutes in the targets, commit bd2950f (whose `rtl/` and `dv/` are this tree's), `taskset -c 0,1` on an 8-core machine, 1-minute load average 1.73 at the start, as a layout ended its last two minutes; commit b9a5156 before the encoder's bank change: 38 min 59 s at 65.2 processor-minutes; release 1.0: 41 min 4 s, 182 of 182 | `.ci/run` under `taskset -c 0,1` |
+| CI on a clean clone, two cores, this tree | half an hour (aim), 60 minutes at most | missed: 1 h 18 min 48 s, 198 of 198 targets passed, 133.5 processor-minutes in the targets, commit bd2950f (whose `rtl/` and `dv/` are this tree's), `taskset -c 0,1` on an 8-core machine, 1-minute load average 1.73 at the start, as a layout ended its last two minutes; commit b9a5156 before the encoder's bank change: 38 min 59 s at 65.2 processor-minutes; release 1.0: 41 min 4 s, 182 of 182 | `.ci/run` under `taskset -c 0,1` |
 
 ## Known issues
 
@@ -168,7 +168,7 @@ than 5 (design notes, Flow settings, Layout status). `sfec_polar_build` at the s
 - The fetch, DMA read and HARQ interlock proofs are bounded, as longer runs gave no result in time (verification notes, Formal proofs).
 - `make formal-harq` reads a plain stand-in for the grouped HARQ beat buffers, as no property reads their data (verification notes, Formal proofs).
 - M33's proof leaves one step argued, and M44 is caught only by an assertion, as it does not show at the ports (verification notes, Planted-fault results).
-- CI took 1 h 18 min 48 s on two cores on this tree, over the 60 minutes that a landing may take and the half-hour aim. Its targets took 133.5 minutes against 65.2 at commit b9a5156 (38 min 59 s), and targets that this tree's changes do not touch, such as `formal-dma_read` (523 s against 340), were as much slower, so the cause is not established (verification notes, Running the tests).
+- CI took 1 h 18 min 48 s on two cores on this tree, over the 60 minutes that a landing may take and the half-hour aim. Its targets took 133.5 processor-minutes against 65.2 at commit b9a5156 (38 min 59 s), and targets that this tree's changes do not touch, such as `formal-dma_read` (523 s against 340), were as much slower, so the cause is not established (verification notes, Running the tests).
 - The BG2 R = 0.9 gap meets 0.25 dB on the point estimate only, as the target lies within one standard deviation (verification notes, Reference model).
 - A ring whose `DESC_PROD` or `CPL_CONS` moves backwards every second cycle waits until those writes stop (interface specification, Arbitration).
 - A combining job on another region, rung before the job setting the HARQ sticky flag completes, may combine or fail (verification notes, Top-level harness).
